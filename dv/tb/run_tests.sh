@@ -1,0 +1,52 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_tests.sh : run every listed test and summarize
+# ============================================================================
+set -u
+build=${1:-build}
+out=$build/test
+mkdir -p "$out"
+rm -f "$out"/*.log "$out"/*.result
+
+# Jobs: config, test, seed
+lists="dv/tb/tests.list"
+[ -f dv/ref/tests.list ] && lists="$lists dv/ref/tests.list"
+jobs=$(sed -e 's/#.*//' $lists | awk 'NF >= 3 {for (i = 3; i <= NF; i++) print $1, $2, $i}')
+
+run_one() {
+  local cfg=$1 test=$2 seed=$3 out=$4 build=$5
+  local log=$out/$cfg.$test.$seed.log
+  timeout 600 "$build/tb/$cfg/Vjl2_tb_top" +TEST="$test" +SEED="$seed" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && grep -q "^PASS $test\$" "$log"; then
+    echo "PASS" > "$out/$cfg.$test.$seed.result"
+  else
+    echo "FAIL" > "$out/$cfg.$test.$seed.result"
+  fi
+}
+export -f run_one
+echo "$jobs" | xargs -P "$(nproc)" -L 1 bash -c 'run_one "$0" "$1" "$2" '"$out $build"
+
+# Summary, with the known failures that do not fail the target
+known=dv/tests/known_failures.txt
+pass=0
+fail=0
+known_fail=0
+while read -r cfg test seed; do
+  [ -z "$cfg" ] && continue
+  res=$(cat "$out/$cfg.$test.$seed.result" 2>/dev/null || echo FAIL)
+  if [ "$res" = PASS ]; then
+    pass=$((pass + 1))
+    printf 'PASS   %-7s %-28s seed %s\n' "$cfg" "$test" "$seed"
+  elif [ -f "$known" ] && sed -e 's/#.*//' "$known" | awk '{print $1}' |
+    grep -qx -e "$test" -e "$cfg/$test"; then
+    known_fail=$((known_fail + 1))
+    printf 'KNOWN  %-7s %-28s seed %s  (%s)\n' "$cfg" "$test" "$seed" "$out/$cfg.$test.$seed.log"
+  else
+    fail=$((fail + 1))
+    printf 'FAIL   %-7s %-28s seed %s  (%s)\n' "$cfg" "$test" "$seed" "$out/$cfg.$test.$seed.log"
+  fi
+done <<< "$jobs"
+echo "$pass passed, $((fail + known_fail)) failed ($known_fail known)"
+[ $fail -eq 0 ]
