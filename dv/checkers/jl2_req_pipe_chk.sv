@@ -1,0 +1,152 @@
+// ============================================================================
+// jl2_req_pipe_chk.sv : request pipeline assertions
+// ============================================================================
+`include "jl2_defs.vh"
+
+module jl2_req_pipe_chk #(
+    parameter int MSHRS   = 16,
+    parameter int VICTIMS = 8,
+    parameter int MSHR_W  = 4,
+    parameter int VIC_W   = 3
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              sel_inst,
+    input logic              sel_snoop,
+    input logic              sel_rq,
+    input logic              sel_core,
+    input logic              sel_apply,
+    input logic              core_creq_valid,
+    input logic              core_creq_grant,
+    input logic              mshr_inst_valid,
+    input logic              mshr_inst_grant,
+    input logic              snp_op_valid,
+    input logic              snp_op_grant,
+    input logic              iq_apply_valid,
+    input logic              iq_apply_grant,
+    input logic              mshr_inst_done_valid,
+    input logic              snp_done_valid,
+    input logic              snp_done_data,
+    input logic              snp_data_valid,
+    input logic              iq_apply_done_valid,
+    input logic              mshr_alloc_valid,
+    input logic [MSHR_W-1:0] mshr_alloc_idx,
+    input logic [ MSHRS-1:0] mshr_free_vec,
+    input logic              vb_alloc_valid,
+    input logic [ VIC_W-1:0] vb_alloc_idx,
+    input logic [       1:0] vb_alloc_kind,
+    input logic [VICTIMS-1:0] vb_free_vec,
+    input logic              vb_data_valid,
+    input logic [       1:0] core_rsp_reserve,
+    input logic [       1:0] core_rsp_release,
+    input logic              core_rsp_valid,
+    input logic              core_rsp2_valid,
+    input logic              dc_wb_push_valid,
+    input logic              dc_wb_hold,
+    input logic              dc_wr_en_any,
+    input logic              mshr_tgt_park_valid,
+    input logic              mshr_tgt_done_valid,
+    input logic              lr_hold_reg,
+    input logic              lr_valid_reg
+);
+
+  localparam logic [1:0] VB_RESERVE = 2'd1;
+
+  // --------------------------------------------------------------------------
+  // Arbitration
+  // --------------------------------------------------------------------------
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({sel_inst, sel_snoop, sel_rq, sel_core, sel_apply}));
+
+  a_core_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) core_creq_grant |-> core_creq_valid);
+
+  a_inst_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_inst_grant |-> mshr_inst_valid);
+
+  a_snoop_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_op_grant |-> snp_op_valid);
+
+  a_apply_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) iq_apply_grant |-> iq_apply_valid);
+
+  // --------------------------------------------------------------------------
+  // Ops never stall after P0
+  // --------------------------------------------------------------------------
+  a_inst_done :
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_inst_grant |-> ##3 mshr_inst_done_valid);
+
+  a_snoop_done :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_op_grant |-> ##3 snp_done_valid);
+
+  a_snoop_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (snp_done_valid && snp_done_data) |=> snp_data_valid);
+
+  a_apply_done :
+  assert property (@(posedge clk) disable iff (!rst_n) iq_apply_grant |-> ##3 iq_apply_done_valid);
+
+  a_one_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(mshr_tgt_park_valid && mshr_tgt_done_valid));
+
+  // --------------------------------------------------------------------------
+  // Resources taken at P3 were free
+  // --------------------------------------------------------------------------
+  a_mshr_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_alloc_valid |-> mshr_free_vec[mshr_alloc_idx]);
+
+  a_victim_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (vb_alloc_valid && vb_alloc_kind != 2'd2) |-> vb_free_vec[vb_alloc_idx]);
+
+  a_victim_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (vb_alloc_valid && vb_alloc_kind != VB_RESERVE) |=> vb_data_valid);
+
+  // --------------------------------------------------------------------------
+  // Response slots: every beat was reserved at P0
+  // --------------------------------------------------------------------------
+  int reserved;
+  always_ff @(posedge clk) begin
+    if (!rst_n) reserved <= 0;
+    else
+      reserved <= reserved + int'(core_rsp_reserve) - int'(core_rsp_release) -
+          int'(core_rsp_valid) - int'(core_rsp2_valid);
+  end
+
+  a_reserved_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserved >= 0 && reserved <= `JL2_RSPQ_DEPTH);
+
+  a_rsp2_with_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n) core_rsp2_valid |-> core_rsp_valid);
+
+  // --------------------------------------------------------------------------
+  // LR reservation
+  // --------------------------------------------------------------------------
+  a_hold_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) lr_hold_reg |-> lr_valid_reg);
+
+  // --------------------------------------------------------------------------
+  // Coverage
+  // --------------------------------------------------------------------------
+  c_hold_push :
+  cover property (@(posedge clk) disable iff (!rst_n) dc_wb_hold && dc_wb_push_valid);
+
+  c_install_write :
+  cover property (@(posedge clk) disable iff (!rst_n) dc_wr_en_any);
+
+endmodule
+
+bind jl2_req_pipe jl2_req_pipe_chk #(
+    .MSHRS  (MSHRS),
+    .VICTIMS(VICTIMS),
+    .MSHR_W (MSHR_W),
+    .VIC_W  (VIC_W)
+) u_req_pipe_chk (
+    .dc_wr_en_any(|dc_wr_en),
+    .*
+);

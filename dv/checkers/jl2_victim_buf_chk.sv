@@ -1,0 +1,138 @@
+// ============================================================================
+// jl2_victim_buf_chk.sv : handshake and invariant checks for jl2_victim_buf
+// ============================================================================
+`include "jl2_defs.vh"
+
+module jl2_victim_buf_chk #(
+    parameter int VICTIMS = 8,
+    parameter int LINE_W  = 42,
+    parameter int VIC_W   = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [VICTIMS-1:0] free_vec,
+    input logic [VICTIMS-1:0] valid_vec,
+    input logic [VICTIMS*LINE_W-1:0] line_flat,
+    input logic [VICTIMS-1:0] data_vld_vec,
+    input logic [3:0] busy_count,
+
+    input logic alloc_valid,
+    input logic [VIC_W-1:0] alloc_idx,
+    input logic [1:0] alloc_kind,
+    input logic data_valid,
+    input logic [VIC_W-1:0] data_idx,
+    input logic free_valid,
+    input logic [VIC_W-1:0] free_idx,
+    input logic snp_valid,
+    input logic [VIC_W-1:0] snp_idx,
+    input logic snp_op,
+
+    input logic req_valid,
+    input logic [2:0] req_op,
+    input logic [5:0] req_txn,
+    input logic [LINE_W-1:0] req_line,
+    input logic req_sent,
+    input logic req_blocked,
+    input logic dat_valid,
+    input logic [5:0] dat_txn,
+    input logic dat_beat,
+    input logic dat_sent,
+    input logic rsp_take,
+    input logic [VIC_W-1:0] rsp_idx,
+    input logic err_valid,
+    input logic [3:0] err_type
+);
+
+  localparam logic [1:0] KIND_RESERVE = 2'd1;
+  localparam logic [1:0] KIND_CLEANDATA = 2'd2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // --------------------------------------------------------------------------
+  // Slot life seen from the ports
+  // --------------------------------------------------------------------------
+  logic [VICTIMS-1:0] reserved;
+  logic [VICTIMS-1:0] acked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved <= '0;
+      acked    <= '0;
+    end else begin
+      if (alloc_valid) begin
+        reserved[alloc_idx] <= (alloc_kind == KIND_RESERVE);
+        acked[alloc_idx]    <= 1'b0;
+      end
+      if (rsp_take) acked[rsp_idx] <= 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Handshakes
+  // --------------------------------------------------------------------------
+  a_alloc_slot :
+  assert property (alloc_valid |-> free_vec[alloc_idx] ||
+                   ((alloc_kind == KIND_CLEANDATA) && reserved[alloc_idx]));
+  a_data_busy :
+  assert property (data_valid |-> !free_vec[data_idx]);
+  a_snoop_ready :
+  assert property (snp_valid |-> valid_vec[snp_idx] && data_vld_vec[snp_idx]);
+  a_req_sent :
+  assert property ((req_sent || req_blocked) |-> req_valid);
+  a_dat_sent :
+  assert property (dat_sent |-> dat_valid);
+  a_free_pulse :
+  assert property (free_valid |-> free_vec[free_idx]);
+
+  // A request stays offered unless a SnpInv takes its line first
+  a_req_hold :
+  assert property (req_valid && !req_sent && !req_blocked &&
+                   !(snp_valid && (snp_op == `JL2_SNP_INV)) |=>
+                   req_valid && $stable(
+      req_txn
+  ) && $stable(
+      req_line
+  ));
+
+  // Beat 1 follows beat 0 of the same message
+  a_beat_pair :
+  assert property (dat_valid && dat_sent && !dat_beat |=> dat_valid && dat_beat && $stable(
+      dat_txn
+  ));
+
+  // Data leaves only after WbAck, or for a clean-data slot
+  a_data_after_ack :
+  assert property (dat_valid |-> acked[dat_txn[VIC_W-1:0]] || !dat_txn[`JL2_TXN_VICTIM_BIT]);
+
+  // Only Writeback and EvictClean leave the victim buffer
+  a_req_op :
+  assert property (req_valid |-> (req_op == `JL2_REQ_WB) || (req_op == `JL2_REQ_EVC));
+
+  // --------------------------------------------------------------------------
+  // Invariants
+  // --------------------------------------------------------------------------
+  a_visible_busy :
+  assert property ((valid_vec & free_vec) == '0);
+  a_busy_count :
+  assert property (busy_count == 4'($countones(~free_vec)));
+  a_err_type :
+  assert property (err_valid |-> err_type == `JL2_ERR_RSP_NOMATCH);
+
+  for (genvar i = 0; i < VICTIMS; i++) begin : g_pair_i
+    for (genvar j = i + 1; j < VICTIMS; j++) begin : g_pair_j
+      a_one_line :
+      assert property (!(valid_vec[i] && valid_vec[j] &&
+                         (line_flat[i*LINE_W+:LINE_W] == line_flat[j*LINE_W+:LINE_W])));
+    end
+  end
+
+endmodule
+
+bind jl2_victim_buf jl2_victim_buf_chk #(
+    .VICTIMS(VICTIMS),
+    .LINE_W (LINE_W),
+    .VIC_W  (VIC_W)
+) u_jl2_victim_buf_chk (.*);
