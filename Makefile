@@ -1,0 +1,106 @@
+# ============================================================================
+# Makefile : lint, simulation tests and elaboration checks
+# ============================================================================
+SHELL     := /bin/bash
+NPROC     := $(shell nproc)
+BUILD     := build
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+
+RTL_F     := rtl/jl2_rtl.f
+SIM_F     := rtl/jl2_sim.f
+MACRO_SIM := $(wildcard rtl/ram/sim/*.v)
+
+# ============================================================================
+# Shipped builds
+# ============================================================================
+BUILDS           := default small large layout formal
+PARAMS_default   :=
+PARAMS_small     := CAPACITY=65536 WAYS=4 MSHRS=4 IQ_DEPTH=0 VICTIMS=2 SNOOP_DEPTH=2 PADDR_WIDTH=32
+PARAMS_large     := CAPACITY=1048576 WAYS=16 MSHRS=32 PADDR_WIDTH=52
+PARAMS_layout    := CAPACITY=32768 WAYS=4
+PARAMS_formal    := CAPACITY=256 WAYS=2 MSHRS=2
+
+gparams = $(foreach p,$(PARAMS_$(1)),-G$(p))
+
+.PHONY: all lint test elab clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint test elab
+
+# ============================================================================
+# Lint
+# ============================================================================
+# The macro models are read as well, so every instance resolves. Waivers sit
+# in the sources, each with its reason on the same line.
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "lint $*: verilator"
+	@$(VERILATOR) --lint-only -Wall --top-module jl2_top -f $(SIM_F) $(call gparams,$*)
+	@echo "lint $*: slang"
+	@$(SLANG) --quiet --top jl2_top -f $(SIM_F) $(call gparams,$*)
+
+# ============================================================================
+# Simulation tests
+# ============================================================================
+TB_CONFIGS := $(shell sed -e 's/\#.*//' dv/tb/configs.list | awk 'NF {print $$1}')
+TB_SRCS    := dv/ref/jl2_ref_pkg.sv dv/tb/jl2_tb_pkg.sv dv/ref/jl2_sb.sv \
+              dv/tb/jl2_noc_link.sv dv/tb/jl2_noc.sv dv/tb/jl2_home.sv \
+              dv/tb/jl2_core_drv.sv dv/tests/jl2_tests.sv dv/tb/jl2_tb_top.sv
+TB_DEPS    := $(TB_SRCS) $(wildcard dv/tests/*.svh dv/checkers/*.sv dv/ref/*.c rtl/*.v rtl/ram/*.v \
+              rtl/ram/sim/*.v rtl/include/*.vh) $(SIM_F) dv/tb/configs.list
+TB_DEFINES ?= $(if $(wildcard dv/tests/tests_system.svh),,+define+JL2_NO_SYSTEM_TESTS)
+
+# Warnings of the testbench build are printed, lint covers the design. The
+# C++ of the model is compiled at -O1 and the run-once code at -O0, which
+# halves the build time of every configuration.
+VFLAGS := --binary --timing -O2 --assert --x-assign unique --x-initial unique \
+          --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+          --build-jobs $(NPROC) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+          +incdir+rtl/include +incdir+dv/tests $(TB_DEFINES)
+
+tb_params = $(shell awk '$$1 == "$(1)" {for (i = 2; i <= NF; i++) printf "-G%s ", $$i}' dv/tb/configs.list)
+
+TB_BINS := $(foreach c,$(TB_CONFIGS),$(BUILD)/tb/$(c)/Vjl2_tb_top)
+
+$(BUILD)/tb/%/Vjl2_tb_top: $(TB_DEPS)
+	@mkdir -p $(BUILD)/tb/$*
+	@echo "build testbench $*"
+	@$(VERILATOR) $(VFLAGS) --top-module jl2_tb_top $(call tb_params,$*) \
+	  --Mdir $(BUILD)/tb/$*/obj -o ../Vjl2_tb_top \
+	  -f $(SIM_F) $(TB_SRCS) $(wildcard dv/checkers/*.sv) $(wildcard dv/ref/*.c) \
+	  > $(BUILD)/tb/$*/build.log 2>&1 || { tail -40 $(BUILD)/tb/$*/build.log; exit 1; }
+
+tb-build: $(TB_BINS)
+
+test:
+	@$(MAKE) --no-print-directory -j$(NPROC) tb-build
+	@dv/tb/run_tests.sh $(BUILD)
+
+# ============================================================================
+# Elaboration checks
+# ============================================================================
+# Yosys reads the synthesis file list, the PDK macros stay blackboxes. Latches,
+# logic loops, undriven and multiply driven nets fail the target.
+ELAB_BUILDS := default formal
+
+elab: $(addprefix elab-,$(ELAB_BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab $*: yosys"
+	@$(YOSYS) -q -l $(BUILD)/elab/$*.log -p " \
+	  $(foreach m,$(MACRO_SIM),read_verilog -lib $(m);) \
+	  read_slang --top jl2_top -f $(RTL_F) $(call gparams,$*); \
+	  hierarchy -top jl2_top; \
+	  proc; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  check -assert; \
+	  scc -select; select -assert-none %" \
+	  || { tail -30 $(BUILD)/elab/$*.log; exit 1; }
+
+clean:
+	rm -rf $(BUILD)
+
+-include model/model.mk
