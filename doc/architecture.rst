@@ -1,0 +1,604 @@
+.. ============================================================================
+.. architecture.rst : Jinju-L2 internal design
+.. ============================================================================
+
+===================================
+Jinju-L2 Micro-Architecture
+===================================
+
+1 Design
+========
+
+Jinju-L2 is built around one request pipeline of six stages (P0 to P5) that
+performs all operations on the tags and data: core requests, replayed
+requests, MSHR installs, snoop ops and invalidation-queue applies. One
+operation enters per cycle, and no operation stalls after P0. An operation
+that cannot finish parks in the replay queue at P3 and is issued again
+later. The fabric side is decoupled from the pipeline: units post messages
+as pending flags, and the fabric interface sends them when credit and the
+invalidation queue allow. Line states follow the MOESI description of the
+article on MESI, MOESI and MESIF state semantics (section 4). What is seen
+at the ports is specified in the interface specification, and this document
+does not repeat it.
+
+The data flow is shown below.
+
+::
+
+    core (L1 / LSU)                         APB   irq
+      | s_core_req       ^ s_core_rsp, m_core_inv |     ^
+      v                  |                        v     |
+   +-------------------------+               +-----------+
+   |       jl2_core_if       |               | jl2_regs  |<-- error events
+   +-------------------------+               +-----------+
+      | requests       ^ responses, notices
+      v                |
+   +---------------------------------------+     +---------------+
+   |  jl2_req_pipe   P0 .. P5              |<--->| jl2_data_ctrl |
+   |  replay queue, PLRU, merge, AMO, LR   |     | 4 banks, WB   |
+   +---------------------------------------+     +---------------+
+     ^ snoop ops, applies  | tags   | alloc ^ installs
+     |                     v        v       |
+   +-----------+ +---------------+ +-----------+ +----------------+
+   | jl2_snoop | | jl2_tag_array | | jl2_mshr  | | jl2_victim_buf |
+   | inv_queue | | core | snoop  | | fill buf  | |                |
+   +-----------+ +---------------+ +-----------+ +----------------+
+     ^     |                         |     ^         |       ^
+     |     v                         v     |         v       |
+   +-------------------------------------------------------------+
+   |                       jl2_fabric_if                         |
+   +-------------------------------------------------------------+
+     s_snp  m_rsp  m_req  s_rsp  m_dat  s_dat   (home node)
+
+The units and their boundaries are listed below. Each unit registers its
+outputs to other units where it can. The combinational paths between units
+are the MSHR line compare and set reservation lookup that P1 uses, and the
+victim buffer data read by the snoop engine.
+
+======================= ================= ===================================================
+Unit                    Modules           Holds and does
+======================= ================= ===================================================
+Core interface          jl2_core_if       Decode and checks, ERROR answers, two-entry input
+                                          queue, response buffer (8) and port register,
+                                          FENCE sequencing, line-loss notice register
+Request pipeline        jl2_req_pipe,     P0 arbitration and stage registers (jl2_req_pipe),
+                        jl2_req_decide,   P2 hit, state and resource decision
+                        jl2_req_data,     (jl2_req_decide), P4 data, merge and P5 push
+                        jl2_replay_q,     (jl2_req_data), replay queue with store data,
+                        jl2_amo_alu,      AMO ALU, PLRU array, LR reservation
+                        jl2_plru
+Tag array               jl2_tag_array     Core and snoop tag copies, tag-clearing walk
+Data array              jl2_data_ctrl     Four data banks, data write buffer
+MSHR file               jl2_mshr,         Miss entries, target bookkeeping, way reservation,
+                        jl2_mshr_entry    fill buffer, CompAck and LR hold
+Victim buffer           jl2_victim_buf    Lines on their way to the home, snoop answers for
+                                          them, CLEAN data beats
+Snoop engine            jl2_snoop         Snoop queue, lookup, direct answers, snoop ops,
+                                          snoop data slots
+Invalidation queue      jl2_inv_queue     Queued SnpInv lines, fence marks, ageing
+Fabric interface        jl2_fabric_if     Six links, credits, send-time queue check, output
+                                          arbitration, inbound routing
+Registers               jl2_regs          APB block, error capture, interrupt
+RAM wrapper             jl2_sram_1r1w     Flops or ASAP7 register-file tiles
+Top level               jl2_top           Wiring of the units
+======================= ================= ===================================================
+
+The file list ``rtl/jl2_rtl.f`` holds the design, and ``rtl/jl2_sim.f``
+adds the behavioural models of the register-file macros for simulation.
+
+2 Parameters
+============
+
+The top-level parameters and their ranges are listed below. Each unit takes
+the parameters it needs by name and derives its widths the same way.
+
+=============== ======== ================= ==========================================
+Parameter       Default  Product range     Also elaborates
+=============== ======== ================= ==========================================
+``CAPACITY``    262144   65536 to 1048576  down to 256 (2 sets of 2 ways)
+``WAYS``        8        4 to 16           2
+``MSHRS``       16       4 to 32           2
+``IQ_DEPTH``    8        0 to 8
+``VICTIMS``     8        2 to 8
+``SNOOP_DEPTH`` 8        2 to 8
+``PADDR_WIDTH`` 48       32 to 52
+=============== ======== ================= ==========================================
+
+The derived widths are listed below.
+
+=========== =================================================================
+Name        Value
+=========== =================================================================
+SETS        CAPACITY / (64 × WAYS)
+SET_W       log2 SETS, at least 1
+WAY_W       log2 WAYS, at least 1
+LINE_W      PADDR_WIDTH − 6 (line address ``addr[PADDR_WIDTH-1:6]``)
+TAG_W       LINE_W − SET_W (tag ``line[LINE_W-1:SET_W]``, set
+            ``line[SET_W-1:0]``)
+ENTRY_W     TAG_W + 3, one way as {tag, state}
+ROW_W       WAYS × ENTRY_W, way *w* at ``[w*ENTRY_W +: ENTRY_W]``
+DROW_W      data bank row {set >> 1, way}, SET_W − 1 + WAY_W bits
+=========== =================================================================
+
+The fixed internal sizes are listed below. They are defines in
+``rtl/include/jl2_defs.vh``.
+
+=================== ===== ======================================================
+Define              Value Use
+=================== ===== ======================================================
+JL2_CREQ_DEPTH      2     Core input queue
+JL2_RSPQ_DEPTH      8     Core response buffer
+JL2_REPLAY_DEPTH    16    Replay queue slots, each with 256 data and 32 strobe
+                          bits
+JL2_SRSP_DEPTH      2     Inbound response queue
+JL2_INSTALL_AGE     8     Cycles after which an install op beats snoop ops once
+JL2_IQ_AGE_LIMIT    64    Cycles after which a queued invalidation is promoted
+JL2_LR_HOLD_LIMIT   64    Longest CompAck hold after an LR grant
+JL2_FLOP_RAM_BITS   4096  Largest array kept in flops
+=================== ===== ======================================================
+
+3 Storage
+=========
+
+All arrays go through ``jl2_sram_1r1w``, which has one read and one write
+port, returns read data the cycle after the read, and returns the old data
+when one address is read and written in the same cycle. Arrays of up to 4096
+bits are flops. Larger ones are tiled from the ASAP7 register-file macros
+(``fakeregfile_128x64`` for 128 rows or more, ``fakeregfile_64x64`` above
+32 rows, ``fakeregfile_32x46`` otherwise), whose behavioural models are
+used only in simulation. Contents are never reset.
+
+The arrays of the default build are listed below.
+
+================== ====================== ============= ==========================
+Array              Organisation           Bits          Built from
+================== ====================== ============= ==========================
+Core tag copy      SETS × ROW_W           512 × 288     Register-file tiles
+Snoop tag copy     SETS × ROW_W           512 × 288     Register-file tiles
+Data bank (×4)     SETS / 2 × WAYS rows   2048 × 256    Register-file tiles
+                   of 256
+PLRU               SETS × (WAYS − 1)      512 × 7       Flops
+Replay queue data  16 × 288               4608          Register-file tiles
+Fill buffer (×2)   MSHRS × 256, one per   16 × 256      Flops
+                   beat
+Victim data        VICTIMS × 512          4096          Flops
+Snoop data slots   SNOOP_DEPTH × 512      4096          Flops
+Write buffer       8 × 256                2048          Flops
+================== ====================== ============= ==========================
+
+In the default build a data bank takes 64 ``fakeregfile_128x64`` tiles, a
+tag copy 20, and the replay queue data 7 ``fakeregfile_32x46`` tiles.
+
+A tag entry holds the tag and a 3-bit state (I, S, E, O, M as in the
+interface encodings). Both tag copies take the same whole-row write in the
+same cycle, so the snoop copy stays exact, and each copy has its own read
+port, so snoop lookups never take the core read port and a tag write at P3
+never delays a read at P1.
+
+The data array has four banks of 256 bits. The bank is {set[0], beat}, so
+both beats of one line sit in two banks that can be used in the same cycle,
+and the row is {set >> 1, way}. The banks are one-read one-write arrays, not
+single-ported macros. A partial store reads its beat at P3 and writes the
+merged beat later through the write buffer. A single-ported bank could take
+that write only in a cycle in which P3 did not use the bank, and a stream of
+partial stores to different lines of one bank leaves no such cycle. With a
+separate write port, reads at P3 never wait, and the write port takes
+install writes at P3 first and write-buffer drains otherwise, so such a
+stream runs at one store per cycle. The register-file macros are one-read
+one-write, so this costs no extra macro type.
+
+4 Request pipeline
+==================
+
+4.1 Stages
+----------
+
+The work of each stage is listed below.
+
+====== =======================================================================
+Stage  Work
+====== =======================================================================
+P0     Arbitration among the op sources. A core request is granted in the
+       cycle it is accepted when the input queue is empty. Replay slot and
+       response slot reserved
+P1     Core tag read (all ways), PLRU read, address compares against the
+       MSHR file, victim buffer, replay queue and invalidation queue
+P2     Tag compare with forwarding from P2 and P3, hit way, state decision,
+       data bank request, cancel on a hazard that forwarding cannot cover
+P3     Tag and state write to both copies, MSHR and victim allocation,
+       data bank read or install write, replay park, snoop and apply
+       completion, line-loss notice, write-buffer kill
+P4     Read data with forwarding of the P5 merge and of the beat pushed
+       one cycle earlier, byte merge, load data to the core interface,
+       victim and snoop data handed over
+P5     AMO ALU, merged beat pushed into the data write buffer
+====== =======================================================================
+
+An op must never act on tags that an older op still in flight has changed.
+It takes the newer row by forwarding from the tag writes of P2 and P3, or it
+is cancelled at P2 and issued again with no side effect done. A read at P3
+sees every write-buffer push made up to that cycle, and P4 forwards the
+merged beat at P5 and the beat pushed one cycle earlier, so no read returns
+data older than an earlier store to the same beat.
+
+4.2 P0 arbitration
+------------------
+
+P0 grants one op per cycle in the order below.
+
+1. Snoop ops.
+2. MSHR install ops. An install op that has waited JL2_INSTALL_AGE (8)
+   cycles is granted ahead of snoop ops, at most once per 8 cycles.
+3. Replay ops woken by an install (install class).
+4. Invalidation-queue applies that are promoted.
+5. Other replay ops, in acceptance order per line.
+6. The core request at the head of the input queue.
+7. Invalidation-queue applies in otherwise idle slots.
+
+An op that will answer the core is granted only when a response slot is
+free, so response backpressure never blocks a stage after P0. While the
+write buffer signals ``wb_hold`` (five or fewer free entries), P0 grants no
+op that pushes into it or installs. The ageing of install ops bounds the
+MSHR retire time under a snoop flood while keeping the snoop bound, because
+one install costs a snoop at most one slot in eight. Promotion of an apply
+after JL2_IQ_AGE_LIMIT (64) cycles bounds the life of a queued invalidation
+under a core that streams requests, because a promoted apply yields only to
+classes 1 to 3.
+
+4.3 Hits, merge and write buffer
+--------------------------------
+
+A load hit reads its beat or both beats at P3, and P4 hands the data to the
+core interface, which places it straight into the port register when its
+buffer is empty. Stores, AMOs and SCs never write a bank directly. They read
+their beat at P3, merge at P4 (the AMO ALU at P5), and push the whole beat
+at P5 into the data write buffer. Only an install writes the banks at P3. A
+store to an E line writes the tags to M at P3 like any other state change,
+which the one-write tag port takes without a slot.
+
+The data write buffer holds 8 entries keyed by {set, way, beat} and
+coalesces pushes to one key. It drains into a bank's write port in any cycle
+in which no install writes that bank. A read at P3 in cycle *t* returns at
+P4 the newest data of all pushes made in cycles up to *t*.
+
+When a line leaves a way (eviction to the victim buffer, a snoop op or apply
+to I, an INVAL) or a way is installed again, the write-buffer entries of that
+{set, way} are killed in the same cycle, after the read of that cycle has
+forwarded them, and merges still at P4 or P5 for that {set, way} are not
+pushed. Without the kill, a late drain could land an old beat over a line
+newly installed in the way.
+
+4.4 PLRU and victim choice
+--------------------------
+
+The PLRU is a tree of WAYS − 1 bits per set in its own array, updated on
+every hit and install. The victim is an invalid way if there is one, else the
+PLRU way among the ways that no MSHR reserves. At most WAYS MSHRs hold ways
+of one set. When all ways of the set are reserved the request parks.
+
+4.5 LR reservation and AMO
+--------------------------
+
+The LR reservation is one line address and a valid bit. An LR sets it at the
+P3 where it performs, every SC clears it, and it is cleared by a snoop op or
+victim-buffer snoop that hits the line, by the line leaving the tags, and by
+reset. An SC without the reservation answers SC_FAIL at P3 and allocates
+nothing. The AMO ALU computes the nine RISC-V functions at 32 or 64 bits in
+P5.
+
+5 Replay queue
+==============
+
+A request that cannot complete or allocate at P3 parks in the replay queue
+with its store data and waits for the event that blocks it. The waits are
+listed below.
+
+==================== ============================================================
+Wait                 Woken by
+==================== ============================================================
+MSHR drain           The MSHR of its line installs (its targets reissue in
+                     order, install class)
+MSHR retire          The MSHR of its line retires
+MSHR free            Any MSHR retires (the file was full)
+Set free             An MSHR holding a way of its set retires
+Victim line          The victim entry holding its line frees
+Victim slot          Any victim entry frees
+Invalidation queue   The queued entry of its line is applied
+==================== ============================================================
+
+A replay slot is reserved at P0 for each op that may park and released
+when the op passes P3 without parking, so parking never fails. When no slot
+is free, P0 grants no new core request. Parked requests to one line reissue
+in acceptance order, and a new request to a line with a parked request
+parks behind it.
+
+6 Misses
+========
+
+An MSHR is allocated at P3 only with a way reserved and, when the way holds
+a valid line, a victim slot. The old line moves to the victim buffer in the
+same cycle, its 64 bytes read from both beat banks at P3. The way stays
+reserved until the MSHR retires, so a fill or an UpgradeGrant never waits for
+an eviction or finds its way taken. An Upgrade MSHR reserves the way that
+holds its line.
+
+An entry moves through these steps: request posted, grant (data beats into
+the fill buffer, an UpgradeGrant, or a WbAck for CLEAN), install op
+requested, install at P3, drain (targets reissue and each either performs or
+parks again), CompAck, retire. The install op writes the whole line into
+both beat banks at P3, writes both tag copies, answers its primary request
+from the fill data (a LOAD, LR or PREFETCH_W) and drops any queued
+invalidation of the line. A dropped entry means that the old copy has been
+replaced, so the install then gives a line-loss notice. Later requests to
+the line join as targets, in acceptance order, and wait in the replay queue.
+The fill buffer returns two data credits when the line is installed.
+
+CompAck is posted once every target that the granted state can serve has
+passed P3, so no snoop can find the line between install and its last such
+target. After the grant of an LR, CompAck is further held until the
+reservation is used or cleared, or JL2_LR_HOLD_LIMIT (64) cycles after the
+install. With the hold, contending LR/SC loops on different caches cannot
+take the line from each other between LR and SC.
+
+When a store joins a ReadShared miss and the grant is S, the MSHR serves the
+targets accepted before the store, sends CompAck, and becomes an Upgrade for
+the store. If the line is invalidated before the Upgrade is sent it sends
+ReadUnique instead. After sending, it takes either grant into its reserved
+way. UpgradeGrant installs the state that it carries (E or M).
+
+A CLEAN on an M line allocates a CLEAN MSHR that pins the line (the way
+reserved, later ops to the line parked behind it), reserves a victim slot
+and sends Writeback with retain. After WbAck a clean-data op reads the tags
+at P3, writes M to E (O to S, I stays I), reads the line, answers the CLEAN
+and retires the MSHR, and hands the data to the reserved victim slot at P4,
+which sends the two beats with the state read and frees. CLEAN and INVAL on a
+line not in E or M first gain it like PREFETCH_W.
+
+7 Victim buffer
+===============
+
+A victim entry holds the line, its state, its data and its pending message.
+The kinds are listed below.
+
+========== ======================================================================
+Kind       Life
+========== ======================================================================
+EVICT      S or E: EvictClean, frees when sent (at once after a SnpInv).
+           O or M: Writeback, WbAck, two data beats with the current state
+           (I after a SnpInv), frees when the last beat is sent
+RESERVE    Slot held for a CLEAN MSHR, never visible to snoops
+CLEANDATA  Same slot, sends the CLEAN's two data beats and frees
+========== ======================================================================
+
+An EVICT entry is visible to snoops from the cycle the line leaves the tags
+and answers them by the state table, SnpShared leaving S or O and SnpInv
+leaving I. A snoop waits for the entry's data, which arrives one cycle after
+allocation.
+
+8 Snoop engine
+==============
+
+Snoops enter a queue of SNOOP_DEPTH entries, each with a 64-byte data slot.
+One entry per cycle is looked up in the snoop tag copy, the victim buffer
+vectors and the invalidation queue. The lookup forwards the tag write of the
+same cycle to the set it reads. The MSHR file is not consulted, because the
+home never snoops a line on which this cache has an open transaction, and a
+line held in S under an Upgrade MSHR is in the tags.
+
+A lookup that finds nothing, a queued line, or S under SnpShared answers at
+once. S under SnpInv pushes an invalidation-queue entry and answers I at
+once, or needs a snoop op when the queue is full or IQ_DEPTH is 0. E, O and M
+need a snoop op. A victim-buffer hit is applied to the entry. A snoop op
+decides the final state at P2 from the core tags, so it sees every earlier
+op, posts SnpResp at P3 and copies the data at P4 into its slot, so that
+data-link backpressure never delays the response. If the line has left for
+the victim buffer by P2, the op reports ``redo`` and the snoop goes back to
+the lookup. An entry frees, returning its credit, when its response and data
+have been sent.
+
+9 Invalidation queue
+====================
+
+An entry holds a line address, a fence mark and an age. It is applied by a
+pipeline op that writes I into both tag copies at P3 and gives the
+line-loss notice. An apply is promoted above core requests when the queue is
+full, a FENCE waits on a marked entry, a message waits for a queued line
+(``msg_wait``), or the entry has waited 64 cycles. The pipe drops an entry at
+P3 of an install of the line and of a silent eviction of the line. The
+queue follows the invalidate-queue and barrier behaviour of the paper on
+memory barriers as a hardware view for software hackers (sections 4.2 and
+4.3), with one full barrier in place of the read and write barriers.
+
+A FENCE is held in the core interface. Once every earlier request has handed
+its last response beat to the response buffer, it marks the queue
+(``iq_mark``), drives ``fence_wait`` to promote the marked entries, and
+responds when ``iq_marked_pending`` falls.
+
+10 Fabric interface
+===================
+
+The fabric interface takes candidates from the MSHR file (requests,
+CompAck), the victim buffer (requests, Writeback data) and the snoop engine
+(SnpResp, snoop data). At send time it checks credit and the invalidation
+queue. A candidate whose only obstacle is a queued line is reported blocked,
+which promotes the apply. Output order is SnpResp before CompAck on
+``m_rsp``, snoop data before Writeback data on ``m_dat``, and round robin
+between MSHRs and victims on ``m_req``. A CompAck or Writeback beat that has
+lost its link to snoop traffic for 15 credited cycles in a row goes first
+once. Inbound responses enter a two-entry queue and are routed by ``txn``
+bit 5 to the MSHR file or the victim buffer. Grant data goes to the MSHR
+file and snoops to the snoop engine. The interface counts credits, flags
+CRD_OVF and IN_OVF, and returns the inbound credits once the tag-clearing
+walk has ended.
+
+11 Errors and reset
+===================
+
+Protocol errors are reported by the fabric interface, the MSHR file and the
+victim buffer as a type and a line. The register block keeps one sticky bit
+per type, captures the first error, and drives ``irq``. An MSHR whose grant
+is in error installs nothing (install kind ERROR), answers its primary and
+targets with ERROR, sends CompAck and retires.
+
+All control registers are reset synchronously. Array contents are not
+reset. Instead, the tag array walks all sets after reset, one per cycle,
+writing all-I rows to both copies, and raises ``init_done`` when it ends.
+The core interface, the credit returns and STATUS.READY wait for it. The
+PLRU array is cleared by a walk of the same length in the pipeline.
+
+12 Budgets
+==========
+
+12.1 Targets
+------------
+
+The binding targets are listed below. No figure in this section has been
+measured yet. Measured results are recorded with the make target that
+produced them.
+
+========================================= ===================================== ==============
+Target                                    Budget                                Measured
+========================================= ===================================== ==============
+Load hit, first beat at the port          within 5 cycles of acceptance         not yet
+Hit rate (loads, full and partial         one 32-byte access per cycle          not yet
+stores, stores to E lines)
+Miss bandwidth, 80-cycle home, 64-byte    at least 11 bytes per cycle           not yet
+sequential loads
+Miss loop, allocation to re-allocation    at most 93 cycles (16 × 64 / 11)      not yet
+Snoop answer, 16 MSHRs busy, hits         within 20 cycles of acceptance,       not yet
+streaming                                 response-link stalls excluded
+MSHR retire after the last data beat      section 12.5                          not yet
+Clock                                     2.78 ns (360 MHz), ASAP7 slow corner  not yet
+========================================= ===================================== ==============
+
+12.2 Load hit
+-------------
+
+The timing of a load hit is listed below. Cycle *t* is the P0 grant, which
+is the acceptance cycle when the core input queue is empty and bypassed.
+
+===== ===== ==================================================================
+Cycle Stage Work
+===== ===== ==================================================================
+t     P0    Head of the core input queue granted
+t+1   P1    Core tag read, PLRU read, same-line check against parked requests
+t+2   P2    Tag compare with P3 forwarding, MSHR, victim and queue lookups,
+            decision
+t+3   P3    Bank read of the beat or beats, tag write when the state changes
+t+4   P4    Bank data with merge forwarding into the core port register
+t+5         ``s_core_rsp_valid`` high with the first beat, when the response
+            buffer is empty
+===== ===== ==================================================================
+
+Loads, full and partial stores, stores to E lines and AMOs all pass P0 to P3
+at one per cycle. A store reads its beat at P3, merges at P4 and pushes the
+whole beat at P5. A younger access to the same beat takes the P5 result, or
+the beat pushed one cycle earlier, at P4, so dependent stores and AMOs run
+back to back. Ops that push are held at P0 only while ``wb_hold`` is high.
+
+12.3 Miss loop
+--------------
+
+The loop of one MSHR under 64-byte sequential loads with an 80-cycle home is
+listed below. Cycle *a* is the P3 of the load that allocates the MSHR.
+
+====== ======================================================================
+Cycle  Event
+====== ======================================================================
+a      P3 of the load, MSHR allocated (way reserved, victim moved)
+a+1    ReadShared on ``m_req``
+a+81   First data beat
+a+82   Second data beat
+a+83   Install op granted at P0
+a+85   Install at P2 wakes the oldest request parked for a free MSHR
+a+86   Install at P3: fill written, primary answered, the woken request at
+       P0
+a+88   CompAck sent, MSHR retired, the woken request at P2 sees it free
+a+89   The woken request allocates at P3
+====== ======================================================================
+
+The loop is 89 cycles, 16 × 64 / 89 = 11.5 bytes per cycle. A retire later
+than *a* + 88 makes the woken request park again, and it is then reissued
+from the free vector, which brings the loop to at most 93 cycles (11.0 bytes
+per cycle).
+
+12.4 Snoop bound
+----------------
+
+A snoop is accepted in cycle *a*, when its message is on ``s_snp``. The
+path of one snoop is listed below, with the response link holding credit.
+
+=============================== ============= ==========
+Step                            Direct answer Snoop op
+=============================== ============= ==========
+Accepted on ``s_snp``           a             a
+Snoop tag read (L0)             a+1           a+1
+Compare and decision (L1)       a+2           a+2
+Offered and granted at P0                     a+3
+P3, SnpResp posted                            a+6
+SnpResp leaves the interface    a+3           a+7
+SnpResp on ``m_rsp``            a+4           a+8
+=============================== ============= ==========
+
+The worst case is eight snoops accepted in cycles 0 to 7, each needing a
+snoop op, with an aged install op taking cycle 3, the first slot a snoop op
+could use. Each snoop op is then granted one cycle after it is offered, and
+each snoop is on the link nine cycles after its acceptance. The last SnpResp
+is on ``m_rsp`` in cycle 16. A snoop op that finds the line gone (``redo``)
+adds 4 cycles, a victim entry seen before its data arrives adds 2, an older
+entry waiting for the tag read adds 1, and a CompAck aged 15 cycles goes
+ahead of one SnpResp once. Each is caused by a single move of the line and
+cannot repeat. The worst combination, a redo followed by a victim retry on
+the last of the eight, is on the link 12 cycles after acceptance. Cycles
+without response credit are excluded by the budget. The checker
+``jl2_snoop_chk`` asserts the bound at every snoop queue entry.
+
+12.5 MSHR retire bound
+----------------------
+
+An MSHR entry retires at most
+
+    R = 5 + D + W_inst + W_tgt + H + A
+
+cycles after its grant completes, that is after the last data beat, the
+UpgradeGrant, or for a CLEAN the WbAck. Cycles of core response backpressure
+are not counted. The terms are listed below.
+
+================ =============================================================
+Term             Meaning and bound
+================ =============================================================
+D                Drain of the targets: 0 without targets, else 4 + *k* for
+                 *k* targets issued back to back (*k* at most 16)
+W_inst           Cycles the install op waits at P0: at most MSHRS − 1 behind
+                 other installs, at most 9 × MSHRS under a continuous flood
+                 of snoop ops, plus at most 8 while ``wb_hold`` is high
+W_tgt            Cycles in the drain in which P0 grants another op ahead of a
+                 target: other install-class targets (at most the replay
+                 depth) and snoop ops
+H                CompAck hold after an LR, at most 64, else 0
+A                Cycles in which CompAck waits for the response link
+================ =============================================================
+
+Install-class replay ops have no ageing, so W_tgt is bounded only while
+snoop ops are. An entry that ends its drain with a target that needs E or M
+under an S or O grant becomes an Upgrade or a ReadUnique, and the bound
+applies again from that grant. The unloaded timing is listed below, cycle
+*t* being the last data beat.
+
+========== ====================================================================
+Cycle      Event
+========== ====================================================================
+t          Last beat accepted, install candidate chosen
+t+1        Beat written to the fill buffer, install op granted at P0
+t+3        Install at P2, fill buffer read
+t+4        Install at P3. Without targets CompAck is offered and sent
+t+5        Fill credits returned. Without targets the entry retires. With
+           targets the first target is granted at P0
+t+7+k      P3 of the *k*-th target
+t+8+k      CompAck sent
+t+9+k      Entry retires
+========== ====================================================================
+
+At the formal size, with no LR, no snoop op and the response link free, R is
+5 without targets and 9 + *k* with *k* targets. The checker ``jl2_top_chk``
+allows 48 cycles from the last fill beat to CompAck, stalls excluded.

@@ -1,0 +1,325 @@
+.. ============================================================================
+.. verification.rst : Jinju-L2 verification plan
+.. ============================================================================
+
+==========================
+Jinju-L2 Verification Plan
+==========================
+
+1 Approach
+==========
+
+Jinju-L2 is verified at its ports against one transaction-level reference
+model and a directory home model, both written from the interface
+specification without reference to the RTL. Where the RTL and the
+specification disagree, the specification decides which is fixed. Expected
+values come from the reference model and the home memory, never from the
+design. Invariants inside the units are checked by SystemVerilog checkers
+bound to the RTL modules and run in Verilator with the tests. The protocol
+is also checked as a Murphi model.
+
+This plan lists what exists in ``dv/``, ``model/`` and the Makefile.
+Anything planned is marked as not yet written. No result is recorded here
+until a make target has produced it.
+
+2 Test system
+=============
+
+The testbench top (``dv/tb/jl2_tb_top.sv``) instantiates NCACHES copies of
+``jl2_top`` (1, 2 or 4), one core driver per copy, one fabric model per copy
+and one home node. The core driver (``jl2_core_drv``) issues requests with
+random idle gaps, stalls ``s_core_rsp_ready`` at random, and checks response
+stability, beat order and ``last``. Each fabric link (``jl2_noc_link``) keeps
+its order and adds a random delay and random stalls, and credit returns can
+be held at random. The tests set these knobs per run through the
+configuration of ``jl2_tb_pkg``: request gaps, response stalls, fixed or
+random home latency, reordering of requests to different lines at the home,
+credit holding, the initial credits of each link, link delay and stalls,
+beat order of grant data, and holding Writebacks or the snoops of one line
+at the home.
+
+The testbench builds are listed in ``dv/tb/configs.list`` and shown below.
+
+========== ===================================================================
+Build      Parameters
+========== ===================================================================
+one        One cache, default parameters
+two        Two caches, default parameters
+four       Four caches, default parameters
+small      One cache, CAPACITY 65536, WAYS 4, MSHRS 4, IQ_DEPTH 0, VICTIMS 2,
+           SNOOP_DEPTH 2, PADDR_WIDTH 32
+large      One cache, CAPACITY 1048576, WAYS 16, MSHRS 32, PADDR_WIDTH 52
+tiny       Two caches, CAPACITY 256, WAYS 2, MSHRS 2
+========== ===================================================================
+
+3 Home model
+============
+
+The home model (``dv/tb/jl2_home.sv``) is a directory home with its own
+memory. It keeps the requirements on the home of the interface
+specification (section 6.5): one transaction per line at a time, the
+requests of one cache for one line in arrival order, snoops only to the
+caches its directory lists, the granted states including UpgradeGrant in M
+after dirty data, the Writeback data pull with one WbAck per Writeback, and
+credits on every link. Only the home reorders requests, and only across
+lines. A reset clears its directory and keeps its memory.
+
+The home also checks the cache. It reports a message sent without credit or
+with a wrong ``src``, a second request for a line before the first has been
+granted, a ReadShared or ReadUnique from a holder, an Upgrade from an E or M
+owner, an EvictClean of a line granted dirty, answers and data that match no
+transaction, a SnpInv answered other than I, S or O answers that contradict
+its directory, snoop data from a non-owner, a dirty owner answering without
+data, and Writeback data in a valid state from a non-owner. Tests can send
+snoops outside the directory protocol (probes), raw responses, data and
+credits, and protocol errors that they inject are then expected.
+
+4 Reference model
+=================
+
+The reference model (``dv/ref/jl2_ref.c``) is linked over DPI and fed by one
+scoreboard per cache (``dv/ref/jl2_sb.sv``), which monitors only the core
+ports: accepted requests, response transfers and line-loss notices, with the
+cycle number. Store data is unique per 4-byte word, so a returned value
+names its write. For each word the model keeps the writes with their
+acceptance and response cycles, and a write *W1* is known to come before
+*W2* when:
+
+- *W1* responded before *W2* was accepted,
+- both come from one cache and *W1* was accepted first,
+- *W2* is an AMO whose old value was *W1*,
+- a read of *W2*'s cache accepted after *W1* returned *W2*, or a read
+  returned *W1* and *W2* is a later write of the same cache.
+
+The relation is kept transitively closed, and a cycle in it is an error. A
+read (a LOAD, or any word of an LR or AMO beat) that returns *W* fails when
+a write *X* known to follow *W* must be visible to it:
+
+- *X* is a write of the reader's cache accepted before the read,
+- for LR and AMO, *X* responded before the read was accepted,
+- for LOAD, *X* responded before a FENCE of the reader's cache was
+  accepted, and the FENCE responded before the read was accepted,
+- for LOAD, *X* responded more than the stale limit before the read was
+  accepted (1024 cycles by default, set with ``jl2_ref_set_stale_limit``).
+
+A read also never returns a value older than one its cache read before, a
+value that no write produced, or the value of a write accepted after the
+read's data beat. The AMO result is computed from the returned old value. A
+successful SC needs the cache's last LR to the same line with no SC or
+INVAL of that cache in between, and no write, CLEAN or INVAL of another
+cache accepted after the LR responded and responded before the SC was
+accepted. The model accepts an SC failure in any case. Malformed requests
+must answer ERROR and well-formed ones never, and a 64-byte LOAD returns the
+addressed beat first.
+
+The stale allowance of the model is a time bound and is looser than the
+window of the interface specification (section 7.3), which closes at the
+line-loss notice. A reset of the whole system clears the model. A line is
+seeded from the home memory on its first access after reset, and at the end
+of a test the home memory, read after all lines have been taken by INVAL,
+must hold per word a write that no other write is known to follow.
+
+The same file holds the ownership check. For each cache it mirrors the
+core tag copy (``jl2_coh_chk``), the victim buffer (``jl2_sys_vb_chk``) and
+the invalidation queue (``jl2_sys_iq_chk``). At the end of every cycle it
+requires at most one cache holding a line in M, E or O, no S beside M or E,
+no line in two ways of one cache, and no line in both the tags and the
+victim buffer of one cache. A queued line counts as I.
+
+5 Murphi models
+===============
+
+The protocol model (``model/jl2_protocol.m``) holds three caches, two
+addresses and the home, with credited links (two request credits, one
+response and one data credit), an invalidation queue of one entry, victims,
+CLEAN and the in-transit windows. It checks these invariants, and rumur
+checks for deadlock:
+
+- single owner,
+- S never beside E or M,
+- readable data is the last write,
+- dirty data held once,
+- memory current when no cache holds dirty data.
+
+A model of the request pipeline is not yet written, and neither is the
+``make model`` target that runs the models.
+
+6 Checkers
+==========
+
+The bound checkers in ``dv/checkers/`` are compiled into all testbench
+builds and are listed below.
+
+================== ============== ==========================================================
+Checker            Bound to       Checks
+================== ============== ==========================================================
+jl2_top_chk        jl2_top        Valid/ready stability, known values on valid outputs,
+                                  credits on every link, one response per request ID,
+                                  ownership seen at the ports, the retire bound (48 cycles
+                                  from the last fill beat to CompAck, stalls excluded) and a
+                                  watchdog on every request, transaction and snoop
+jl2_fabric_if_chk  jl2_fabric_if  Credit use, one candidate per link and cycle, SnpResp
+                                  before CompAck, snoop data before Writeback data, no
+                                  request, CompAck or Writeback data for a queued line, src,
+                                  no inbound credit before the walk ends, inbound credit
+                                  totals
+jl2_snoop_chk      jl2_snoop      Snoop queue handshakes, data only when announced, a line
+                                  never in the tags and the victim buffer at once, credit
+                                  returns, and the 20-cycle service bound of every entry (17
+                                  cycles inside the engine, 3 on the links), response credit
+                                  stalls excluded
+jl2_inv_queue_chk  jl2_inv_queue  Apply handshakes, occupancy, one entry per line, no entry
+                                  with IQ_DEPTH 0, the marked-pending output, every granted
+                                  apply done within 16 cycles
+jl2_mshr_chk       jl2_mshr       Handshakes with the pipeline and the fabric interface,
+                                  offered messages held until taken, install ops granted and
+                                  done once, one entry per line and per {set, way}, data
+                                  credits never returned beyond the beats received
+jl2_victim_buf_chk jl2_victim_buf Slot life, handshakes, beat 1 after beat 0, data only
+                                  after WbAck or for a CLEAN, only Writeback and EvictClean
+                                  requests
+jl2_sys_iq_chk     jl2_inv_queue  No message for a queued line, and a mirror of the queue
+                                  for the ownership check
+jl2_sys_vb_chk     jl2_victim_buf Mirror of the victim buffer for the ownership check
+jl2_coh_chk        jl2_tag_array  Mirror of the core tag copy for the ownership check
+================== ============== ==========================================================
+
+7 Tests
+=======
+
+Each test prints ``PASS <name>`` or ``FAIL <name>``. The directed tests of
+one cache (``dv/tests/tests_directed.svh``) take their expected values from
+the home memory and the fabric message log. They are listed below with the
+builds and seeds of ``dv/tb/tests.list``.
+
+================ ============================================== ========================
+Test             Shows                                          Build (seeds)
+================ ============================================== ========================
+load_miss        ReadShared per miss, E granted to a lone       one (1 2)
+                 reader, 32-byte loads of either beat and
+                 64-byte loads with the addressed beat first
+load_hit         First beat within 5 cycles of acceptance, no   one (1 2)
+                 fabric message, back-to-back hits
+store_hit        Stores to E and M lines, no fabric message     one (1 2)
+store_miss       ReadUnique on a store miss and the stored data one (1 2)
+partial_store    Strobed stores merge into the beat             one (1 2 3), small (1)
+evict_clean      EvictClean for S and E victims                 one (1)
+evict_dirty      Writeback, WbAck and the data pull for O and M one (1 2), small (1),
+                 victims                                        large (1)
+snp_not_present  SnpResp I for a line not held                  one (1)
+snp_s_shared     SnpShared on S answered S at once              one (1)
+snp_s_inv_queued SnpInv on S answered at once and applied       one (1 2)
+                 later, with a notice
+snp_s_inv_full   SnpInv floods beyond the queue depth with hits one (1 2), small (1)
+                 streaming
+snp_e            SnpShared and SnpInv on E, without data        one (1)
+snp_m_o          Snoops on M and O lines through the pipeline,  one (1 2)
+                 with dirty data
+snp_victim       A dirty line in the victim buffer answers      one (1)
+                 snoops
+iq_store         A store to a queued line waits for the apply   one (1 2)
+                 and sends ReadUnique
+fence            FENCE waits for earlier requests, holds later  one (1 2)
+                 ones, and applies queued invalidations
+clean            CLEAN of E and M lines, Writeback with retain, one (1 2)
+                 the line kept in E
+inval            INVAL of E and M lines, the line ends I        one (1 2)
+                 everywhere
+prefetch_w       PREFETCH_W gains E or M without data           one (1)
+amo              The nine AMO functions in .W and .D forms      one (1 2), small (1)
+lr_sc            LR/SC success, failure, and clearing of the    one (1 2)
+                 reservation
+decode_err       Unknown ops, bad sizes, misalignment and empty one (1)
+                 strobes answer ERROR with no effect
+apb_regs         Register reset values, fields and access types one (1), small (1),
+                                                                large (1), two (1)
+apb_err          Protocol errors injected by the home set       one (1)
+                 ERR_STATUS, capture the first error and raise
+                 irq
+reset_mid        Reset under random traffic, then the home      one (1 2 3), small (1)
+                 memory decides
+reset_first      A request waiting during reset is taken in the one (1 2)
+                 first ready cycle
+================ ============================================== ========================
+
+The system tests (``dv/tests/tests_system.svh``) run two to four caches
+against the reference model and the ownership check. They are listed below
+with the builds and seeds of ``dv/ref/tests.list``.
+
+======================= ============================================ ==================
+Test                    Shows                                        Build (seeds)
+======================= ============================================ ==================
+rand_4c                 Random loads, stores, AMOs and LR/SC from    four (1 2 3 4)
+                        four caches on few lines and sets, checked
+                        by the reference model, the ownership check
+                        and home memory
+rand_2c                 The same random traffic from two caches at   tiny (1 2)
+                        the formal size (2 sets, 2 ways, 2 MSHRs),
+                        so that misses, evictions and snoops collide
+                        on every set
+load_hit_latency        Cycles from acceptance to the first beat of  one (1)
+                        load hits, printed
+miss_bw                 Bytes per cycle of 64-byte sequential load   one (1)
+                        misses at an 80-cycle home, printed
+hit_rate                Accesses per cycle of back-to-back hits      one (1)
+                        (loads, full and partial stores, stores to E
+                        lines), printed
+snoop_bound             Largest snoop service time with 16 MSHRs     one (1)
+                        busy and hits streaming, printed
+fence_mp                The message-passing pattern across two       two (1)
+                        caches with fences and queued invalidations,
+                        LOAD b outstanding across the FENCE
+fence_mp_nofence        The same pattern without fences, reordering  two (1)
+                        reported
+sys_upgrade_race        Two S holders store at once, the loser's     two (1)
+                        Upgrade answered with data
+sys_snoop_victim        A snoop hits an M line in the victim buffer  two (1)
+sys_snoop_fill_window   A snoop to the set arrives between a fill's  one (1)
+                        data and its install
+sys_lr_break            A snoop breaks an LR reservation             two (1)
+sys_store_merge_rs      A store merges into a pending ReadShared     two (1)
+                        miss
+sys_clean_cross_inv     CLEAN of an M line crossed by a SnpInv       two (1)
+sys_clean_cross_shared  CLEAN of an M line crossed by a SnpShared    two (1)
+sys_three_targets       A miss with AMO, LOAD and AMO targets under  two (1)
+                        core response backpressure, with a SnpInv
+                        waiting at the home
+sys_upgrade_dirty_evict UpgradeGrant in M after the owner gave dirty two (1)
+                        data, then an eviction
+sys_poll_queued         A polling load sees a new value within 4 ×   two (1)
+                        64 cycles of the store
+sys_sc_no_resv          SC without a reservation on I, S and O lines two (1)
+                        sends nothing
+======================= ============================================ ==================
+
+Tests of the parameter range at its middle, of each cover point and of the
+formal properties are not yet written.
+
+8 Cover points
+==============
+
+The cover points are not yet written.
+
+9 Running
+=========
+
+The make targets are listed below. The Murphi models run outside CI.
+
+============== ==============================================================
+Target         Runs
+============== ==============================================================
+``make lint``  Verilator ``--lint-only -Wall`` and slang on the builds
+               default, small, large, layout and formal
+``make test``  Builds all testbench configurations with Verilator
+               (assertions on, random initial values) and runs each entry of the test lists with its seeds. Known failures are listed in
+               ``dv/tests/known_failures.txt``
+``make elab``  Yosys reads the default and formal builds and fails on any
+               latch, combinational loop, undriven or multiply driven net
+``make model`` The Murphi models with rumur, from ``model/model.mk``, which
+               is not yet written
+============== ==============================================================
+
+10 Results
+==========
+
+No make target has been run for this plan yet.
