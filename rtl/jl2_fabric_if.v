@@ -173,6 +173,8 @@ module jl2_fabric_if #(
   localparam [IN_W-1:0] RSP_CREDITS = `JL2_SRSP_DEPTH;
   localparam [31:0] DAT_CREDITS_FULL = 2 * MSHRS;
   localparam [IN_W-1:0] DAT_CREDITS = DAT_CREDITS_FULL[IN_W-1:0];
+  localparam AGE_W = 4;
+  localparam [AGE_W-1:0] AGE_LIMIT = {AGE_W{1'b1}};
 
   // --------------------------------------------------------------------------
   // Send-time queue check
@@ -231,9 +233,6 @@ module jl2_fabric_if #(
   // A CompAck or Writeback beat that has lost its link to snoop traffic for
   // AGE_LIMIT cycles in a row goes first once, so that a snoop flood cannot
   // hold a transaction of this cache open at the home forever.
-  localparam AGE_W = 4;
-  localparam [AGE_W-1:0] AGE_LIMIT = {AGE_W{1'b1}};
-
   reg  [AGE_W-1:0] ack_age_reg;
   reg  [AGE_W-1:0] wb_age_reg;
   wire             ack_first = (ack_age_reg == AGE_LIMIT);

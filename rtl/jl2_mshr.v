@@ -80,6 +80,8 @@ module jl2_mshr #(
     output [ MSHRS-1:0] drain_vec,
     output              retire_valid,
     output [MSHR_W-1:0] retire_idx,
+    input               vic_free_valid,
+    input  [ VIC_W-1:0] vic_free_idx,
 
     // Fabric request and CompAck
     output              req_valid,
@@ -115,8 +117,6 @@ module jl2_mshr #(
     output [LINE_W-1:0] err_line,
     output [       5:0] busy_count
 );
-
-
 
   // ==========================================================================
   // Sizes
@@ -163,6 +163,7 @@ module jl2_mshr #(
   // Entry wires
   // ==========================================================================
   wire [MSHRS-1:0] valid_vec;
+  wire [MSHRS-1:0] txn_busy;
   wire [MSHRS*LINE_W-1:0] line_flat;
   wire [MSHRS*WAY_W-1:0] way_flat;
   wire [MSHRS-1:0] drain_flag;
@@ -285,6 +286,7 @@ module jl2_mshr #(
           .inst_grant_hit   (inst_grant && inst_live && (inst_cand_reg == g)),
           .inst_done_hit    (inst_done_valid && (inst_done_idx == g)),
           .retire_hit       (retire_pick_vld && (retire_pick == g)),
+          .vic_free_hit     (vic_free_valid && (vic_free_idx == inst_vic_flat[g*VIC_W+:VIC_W])),
           .dat_hit          (dat_valid && dat_in_range && (dat_idx == g)),
           .dat_line         (dat_line),
           .dat_state        (dat_state),
@@ -294,6 +296,7 @@ module jl2_mshr #(
           .rsp_line         (rsp_line),
           .rsp_state        (rsp_state),
           .valid            (valid_vec[g]),
+          .txn_busy         (txn_busy[g]),
           .line             (line_flat[g*LINE_W+:LINE_W]),
           .way              (way_flat[g*WAY_W+:WAY_W]),
           .drain            (drain_flag[g]),
@@ -449,7 +452,7 @@ module jl2_mshr #(
   assign drain_vec = drain_flag;
   assign retire_valid = retire_vld_reg;
   assign retire_idx = retire_idx_reg;
-  assign free_vec = ~valid_vec;
+  assign free_vec = ~(valid_vec | txn_busy);
 
   // ==========================================================================
   // Fill buffer
@@ -595,7 +598,7 @@ module jl2_mshr #(
     integer i;
 
     busy_comb = 6'd0;
-    for (i = 0; i < MSHRS; i = i + 1) busy_comb = busy_comb + {5'd0, valid_vec[i]};
+    for (i = 0; i < MSHRS; i = i + 1) busy_comb = busy_comb + {5'd0, (valid_vec[i] || txn_busy[i])};
   end
 
   assign busy_count = busy_comb;

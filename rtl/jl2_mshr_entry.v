@@ -41,6 +41,7 @@ module jl2_mshr_entry #(
     input inst_grant_hit,
     input inst_done_hit,
     input retire_hit,
+    input vic_free_hit,
 
     // Inbound messages addressed to this entry
     input              dat_hit,
@@ -54,6 +55,7 @@ module jl2_mshr_entry #(
 
     // Entry state
     output              valid,
+    output              txn_busy,
     output [LINE_W-1:0] line,
     output [ WAY_W-1:0] way,
     output              drain,
@@ -148,6 +150,8 @@ module jl2_mshr_entry #(
   reg [HOLD_W-1:0] hold_cnt_next;
   reg [AGE_W-1:0] age_reg;
   reg [AGE_W-1:0] age_next;
+  reg txn_busy_reg;
+  reg txn_busy_next;
 
   // Payload, loaded at allocation only
   reg [LINE_W-1:0] line_reg;
@@ -244,6 +248,7 @@ module jl2_mshr_entry #(
     lr_done_next    = lr_done_reg;
     hold_cnt_next   = hold_cnt_reg;
     age_next        = age_reg;
+    txn_busy_next   = txn_busy_reg && !vic_free_hit;
 
     if (lost_hit) lost_next = 1'b1;
     if (lost_err) err_next = 1'b1;
@@ -316,6 +321,9 @@ module jl2_mshr_entry #(
         PH_INST: begin
           if (inst_done_hit) begin
             if (kind_is_clean) begin
+              // The Writeback stays open under this txn until the victim
+              // slot has sent the clean data, so the entry is not reused.
+              txn_busy_next = 1'b1;
               if (retire_hit) valid_next = 1'b0;
               else phase_next = PH_RETIRE;
             end else begin
@@ -398,6 +406,7 @@ module jl2_mshr_entry #(
       lr_done_reg    <= 1'b0;
       hold_cnt_reg   <= {HOLD_W{1'b0}};
       age_reg        <= {AGE_W{1'b0}};
+      txn_busy_reg   <= 1'b0;
     end else begin
       valid_reg      <= valid_next;
       phase_reg      <= phase_next;
@@ -417,6 +426,7 @@ module jl2_mshr_entry #(
       lr_done_reg    <= lr_done_next;
       hold_cnt_reg   <= hold_cnt_next;
       age_reg        <= age_next;
+      txn_busy_reg   <= txn_busy_next;
     end
   end
 
@@ -436,6 +446,7 @@ module jl2_mshr_entry #(
   // Outputs
   // ==========================================================================
   assign valid = valid_reg;
+  assign txn_busy = txn_busy_reg;
   assign line = line_reg;
   assign way = way_reg;
   assign drain = in_drain;

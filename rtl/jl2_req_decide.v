@@ -589,6 +589,8 @@ module jl2_req_decide #(
                 inv_notice     = 1'b1;
                 lr_clear       = reserved;
               end
+            end else if (lk_hit && is_pfw) begin
+              do_okay();
             end else if (lk_hit) begin
               // Installed but not enough: rejoin for the next grant
               do_park(WAIT_DRAIN, widen_mshr(lk_idx));
@@ -639,16 +641,18 @@ module jl2_req_decide #(
               plru_touch = 1'b1;
               if (inst_prim_op == `JL2_OP_LOAD || inst_prim_op == `JL2_OP_LR) begin
                 rsp_source = SOURCE_FILL;
-                rsp_two    = (inst_prim_op == `JL2_OP_LOAD) && inst_prim_size64;
+                rsp_two    = inst_prim_valid && (inst_prim_op == `JL2_OP_LOAD) && inst_prim_size64;
                 rsp_used   = rsp_two ? 2'd2 : {1'b0, inst_prim_valid};
               end
               lr_set  = inst_prim_valid && (inst_prim_op == `JL2_OP_LR);
               lr_hold = 1'b1;
             end
             `JL2_INST_UPGRADE: begin
-              tag_write  = 1'b1;
-              tag_row    = set_entry(row, inst_way, op_tag, inst_state);
-              iq_drop    = 1'b1;
+              // An owner keeps its dirty data, so O always upgrades to M
+              tag_write = 1'b1;
+              tag_row = set_entry(row, inst_way, op_tag,
+                                  (way_state[inst_way] == `JL2_ST_O) ? `JL2_ST_M : inst_state);
+              iq_drop = 1'b1;
               inv_notice = iq_hit;
               plru_touch = 1'b1;
               if (inst_prim_op == `JL2_OP_LR) begin
@@ -698,6 +702,7 @@ module jl2_req_decide #(
               snp_state = (hit_state == `JL2_ST_O || hit_state == `JL2_ST_M) ? `JL2_ST_O :
                   `JL2_ST_S;
               snp_data = (hit_state == `JL2_ST_O) || (hit_state == `JL2_ST_M);
+              snp_dirty = snp_data;
             end
             read_beats = snp_data ? 2'b11 : 2'b00;
             tag_write  = (snp_state != hit_state);
@@ -726,6 +731,12 @@ module jl2_req_decide #(
           end
         end
       endcase
+    end
+
+    // A parked or silent op hands every reserved response slot back
+    if (!rsp) begin
+      rsp_used = 2'd0;
+      rsp_two  = 1'b0;
     end
   end
 

@@ -244,7 +244,8 @@ module jl2_req_pipe #(
   wire sel_rq_drain = !snp_op_valid && !inst_ok && rq_iss_valid && rq_iss_drain;
   wire sel_urgent = !snp_op_valid && !inst_ok && !sel_rq_drain && iq_apply_valid && iq_apply_urgent;
   wire sel_rq = sel_rq_drain || (!snp_op_valid && !inst_ok && !sel_urgent && rq_iss_valid);
-  wire sel_core = !snp_op_valid && !inst_ok && !iq_apply_urgent && !rq_iss_valid && core_ok;
+  wire sel_core = !snp_op_valid && !inst_ok && !(iq_apply_valid && iq_apply_urgent) &&
+      !rq_iss_valid && core_ok;
   wire sel_idle = !snp_op_valid && !inst_ok && !rq_iss_valid && !core_ok && iq_apply_valid;
   wire sel_apply = sel_urgent || (sel_idle && !sel_urgent);
 
@@ -320,7 +321,7 @@ module jl2_req_pipe #(
     end
   end
 
-  assign core_rsp_reserve = p0_rsv;
+  assign core_rsp_reserve = (sel_core || sel_rq || sel_inst) ? p0_rsv : 2'd0;
 
   // ==========================================================================
   // Pipeline registers P1 and P2
@@ -439,7 +440,6 @@ module jl2_req_pipe #(
   wire [SET_W-1:0] p2_set = p2_line[SET_W-1:0];
   wire [SET_W-1:0] p3_set = p3_line[SET_W-1:0];
 
-  // An op that parks at P3 takes every younger op of its line along
   // An op that parks at P3 takes every younger op of its line along. A replay
   // may be older than the op parking ahead of it, so ages are compared.
   localparam RQ_DEPTH = `JL2_REPLAY_DEPTH;
@@ -543,6 +543,9 @@ module jl2_req_pipe #(
   reg [LINE_W-1:0] lr_line_reg;
   reg [MSHRS-1:0] error_reg;
   reg [MSHRS-1:0] clean_reg;
+  // Writeback data of a CLEAN still names the MSHR after the entry retired
+  reg [MSHRS-1:0] clean_data_reg;
+  reg [VIC_W-1:0] clean_vic_reg[0:MSHRS-1];
 
   // Tags: the array returns the old row on a same-cycle write
   wire [      ROW_W-1:0] row = (p3_tag_write_reg && (p3_set == p2_set)) ? p3_tag_row_reg :
@@ -564,15 +567,30 @@ module jl2_req_pipe #(
   assign mshr_lk_line = p2_line;
   assign mshr_rsv_set = p2_set;
 
+  // A CLEAN line stays pinned until its Writeback data leaves the victim slot,
+  // because no other transaction for the line may open before that.
+  reg [VICTIMS-1:0] pin_valid_reg;
+  reg [LINE_W-1:0] pin_line_reg[0:VICTIMS-1];
+  reg [WAY_W-1:0] pin_way_reg[0:VICTIMS-1];
+  wire               clean_data_now = p3_valid_reg && (p3_class_reg == CLASS_INST) &&
+      (p3_ikind_reg == `JL2_INST_CLEAN);
+
   reg [WAYS-1:0] rsv_ways;
   reg [MSHRS-1:0] mshr_free;
   reg [VICTIMS-1:0] vic_free;
+
+  function automatic [WAYS-1:0] way_bit;
+    input [WAY_W-1:0] way;
+    begin
+      way_bit = {{(WAYS - 1) {1'b0}}, 1'b1} << way;
+    end
+  endfunction
 
   integer n1;
   always @(*) begin
     n1        = 0;
     rsv_ways  = mshr_rsv_ways;
-    mshr_free = mshr_free_vec;
+    mshr_free = mshr_free_vec & ~clean_data_reg;
     vic_free  = vb_free_vec;
     if (p3_valid_reg && p3_alloc_reg) begin
       for (n1 = 0; n1 < WAYS; n1 = n1 + 1) begin
@@ -585,6 +603,14 @@ module jl2_req_pipe #(
           mshr_free[n1] = 1'b0;
         end
       end
+    end
+    for (n1 = 0; n1 < VICTIMS; n1 = n1 + 1) begin
+      if (pin_valid_reg[n1] && (pin_line_reg[n1][SET_W-1:0] == p2_set)) begin
+        rsv_ways = rsv_ways | way_bit(pin_way_reg[n1]);
+      end
+    end
+    if (clean_data_now && (p3_set == p2_set)) begin
+      rsv_ways = rsv_ways | way_bit(p3_iway_reg);
     end
     if (p3_valid_reg && p3_vb_alloc_reg && (p3_vb_kind_reg != VB_CLEANDATA)) begin
       for (n1 = 0; n1 < VICTIMS; n1 = n1 + 1) begin
@@ -605,7 +631,8 @@ module jl2_req_pipe #(
     vb_hit = 1'b0;
     vb_idx = {VIC_W{1'b0}};
     for (n2 = 0; n2 < VICTIMS; n2 = n2 + 1) begin
-      if (vb_valid_vec[n2] && (vb_line_flat[n2*LINE_W+:LINE_W] == p2_line)) begin
+      if ((vb_valid_vec[n2] && (vb_line_flat[n2*LINE_W+:LINE_W] == p2_line)) ||
+          (pin_valid_reg[n2] && (pin_line_reg[n2] == p2_line))) begin
         vb_hit = 1'b1;
         vb_idx = n2[VIC_W-1:0];
       end
@@ -623,8 +650,8 @@ module jl2_req_pipe #(
   wire apply_live = iq_valid_vec[p2_aidx_reg] && (apply_entry_line == p2_line) &&
       !(iq_drop_valid && (iq_drop_line == p2_line));
 
-  wire vb_moving = p3_valid_reg && p3_vb_alloc_reg && (p3_vb_kind_reg == VB_EVICT) &&
-      (p3_vb_line_reg == p2_line);
+  wire vb_moving = (p3_valid_reg && p3_vb_alloc_reg && (p3_vb_kind_reg == VB_EVICT) &&
+      (p3_vb_line_reg == p2_line)) || (clean_data_now && (p3_line == p2_line));
 
   // LR reservation as the op at P3 leaves it
   wire lr_valid_fwd = (p3_valid_reg && p3_lr_set_reg) ? 1'b1 :
@@ -1083,10 +1110,17 @@ module jl2_req_pipe #(
   integer n4;
   always @(posedge clk) begin
     if (!rst_n) begin
-      error_reg <= {MSHRS{1'b0}};
-      clean_reg <= {MSHRS{1'b0}};
+      error_reg      <= {MSHRS{1'b0}};
+      clean_reg      <= {MSHRS{1'b0}};
+      clean_data_reg <= {MSHRS{1'b0}};
     end else begin
       for (n4 = 0; n4 < MSHRS; n4 = n4 + 1) begin
+        if (vb_free_valid && (vb_free_idx == clean_vic_reg[n4])) begin
+          clean_data_reg[n4] <= 1'b0;
+        end
+        if (clean_data_now && (p3_midx_reg == n4[MSHR_W-1:0])) begin
+          clean_data_reg[n4] <= 1'b1;
+        end
         if (mshr_retire_valid && (mshr_retire_idx == n4[MSHR_W-1:0])) begin
           error_reg[n4] <= 1'b0;
           clean_reg[n4] <= 1'b0;
@@ -1098,6 +1132,41 @@ module jl2_req_pipe #(
           error_reg[n4] <= 1'b0;
           clean_reg[n4] <= (p3_alloc_kind_reg == `JL2_MSHR_CLEAN);
         end
+      end
+    end
+  end
+
+  integer n5;
+  always @(posedge clk) begin
+    for (n5 = 0; n5 < MSHRS; n5 = n5 + 1) begin
+      if (clean_data_now && (p3_midx_reg == n5[MSHR_W-1:0])) begin
+        clean_vic_reg[n5] <= p3_vb_idx_reg;
+      end
+    end
+  end
+
+  integer n6;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pin_valid_reg <= {VICTIMS{1'b0}};
+    end else begin
+      for (n6 = 0; n6 < VICTIMS; n6 = n6 + 1) begin
+        if (vb_free_valid && (vb_free_idx == n6[VIC_W-1:0])) begin
+          pin_valid_reg[n6] <= 1'b0;
+        end
+        if (clean_data_now && (p3_vb_idx_reg == n6[VIC_W-1:0])) begin
+          pin_valid_reg[n6] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  integer n7;
+  always @(posedge clk) begin
+    for (n7 = 0; n7 < VICTIMS; n7 = n7 + 1) begin
+      if (clean_data_now && (p3_vb_idx_reg == n7[VIC_W-1:0])) begin
+        pin_line_reg[n7] <= p3_line;
+        pin_way_reg[n7]  <= p3_iway_reg;
       end
     end
   end
@@ -1161,9 +1230,9 @@ module jl2_req_pipe #(
       .vb_free_valid (vb_free_valid),
       .vb_free_idx   (vb_free_idx),
       .iq_event      (iq_event_p3),
-      .mshr_avail    (|mshr_free_vec),
+      .mshr_avail    (|(mshr_free_vec & ~clean_data_reg)),
       .vic_avail     (|vb_free_vec),
-      .early_wake    (p2_valid_reg && (p2_class_reg == CLASS_INST)),
+      .early_wake    (p1_valid_reg && (p1_class_reg == CLASS_INST)),
       .older_flat    (rq_older_flat)
   );
 

@@ -547,7 +547,8 @@ module jl2_snoop #(
           rsp_pend_next[i]       = 1'b1;
           rsp_state_next[i*3+:3] = snp_done_state;
           rsp_data_next[i]       = snp_done_data;
-          rsp_dirty_next[i]      = snp_done_dirty;
+          // Only O and M lines supply data, so snoop data is always dirty.
+          rsp_dirty_next[i]      = snp_done_dirty || snp_done_data;
           dat_need_next[i]       = snp_done_data;
           dat_have_next[i]       = 1'b0;
           dat_beat_next[i]       = 1'b0;

@@ -691,6 +691,8 @@ module jl2_top #(
       .drain_vec        (mshr_drain_vec),
       .retire_valid     (mshr_retire_valid),
       .retire_idx       (mshr_retire_idx),
+      .vic_free_valid   (vb_free_valid),
+      .vic_free_idx     (vb_free_idx),
       .req_valid        (mshr_req_valid),
       .req_op           (mshr_req_op),
       .req_txn          (mshr_req_txn),
