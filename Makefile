@@ -3,6 +3,8 @@
 # ============================================================================
 SHELL     := /bin/bash
 NPROC     := $(shell nproc)
+# Configurations build side by side, each with a share of the processors
+BUILD_JOBS := $(shell echo $$(( ($(NPROC) + 3) / 4 )))
 BUILD     := build
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -57,7 +59,7 @@ TB_DEFINES ?= $(if $(wildcard dv/tests/tests_system.svh),,+define+JL2_NO_SYSTEM_
 # halves the build time of every configuration.
 VFLAGS := --binary --timing -O2 --assert --x-assign unique --x-initial unique \
           --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-          --build-jobs $(NPROC) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+          --build-jobs $(BUILD_JOBS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
           +incdir+rtl/include +incdir+dv/tests $(TB_DEFINES)
 
 tb_params = $(shell awk '$$1 == "$(1)" {for (i = 2; i <= NF; i++) printf "-G%s ", $$i}' dv/tb/configs.list)

@@ -20,14 +20,17 @@ module jl2_coh_chk #(
 
   import jl2_ref_pkg::*;
 
-  longint          cycle = 0;
-  int              handle = -1;
+  longint          cycle;
+  int              handle;
   bit     [1023:0] row_pad;
 
   initial begin
+    cycle  = 0;
+    handle = -1;
     if (ROW_W > 1024) $fatal(1, "jl2_coh_chk: tag row of %0d bits exceeds the model port", ROW_W);
   end
 
+  // verilator lint_off BLKSEQ  // monitor state is read back within the same cycle
   always @(posedge clk) begin
     cycle = cycle + 1;
     if (handle < 0) handle = jl2_coh_register($sformatf("%m"), int'(node), SET_W, WAYS, LINE_W);
@@ -42,6 +45,7 @@ module jl2_coh_chk #(
       jl2_coh_tag_write(handle, cycle, int'(wr_set), row_pad);
     end
   end
+  // verilator lint_on BLKSEQ
 
   final begin
     if (jl2_coh_finish(cycle) != 0)

@@ -15,6 +15,7 @@ module jl2_mshr_chk #(
 
     input logic [MSHRS-1:0] free_vec,
     input logic [MSHRS-1:0] valid_vec,
+    input logic [MSHRS-1:0] txn_busy,
     input logic [MSHRS-1:0] drain_vec,
     input logic [MSHRS*LINE_W-1:0] line_flat,
     input logic [MSHRS*WAY_W-1:0] way_flat,
@@ -108,13 +109,13 @@ module jl2_mshr_chk #(
   // Entry invariants
   // --------------------------------------------------------------------------
   a_free_is_idle :
-  assert property (free_vec == ~valid_vec);
+  assert property (free_vec == ~(valid_vec | txn_busy));
   a_drain_busy :
   assert property ((drain_vec & free_vec) == '0);
   a_retire_frees :
-  assert property (retire_valid |-> free_vec[retire_idx]);
+  assert property (retire_valid |-> !valid_vec[retire_idx]);
   a_busy_count :
-  assert property (busy_count == 6'($countones(valid_vec)));
+  assert property (busy_count == 6'($countones(valid_vec | txn_busy)));
 
   // One entry per line, one entry per {set, way}
   for (genvar i = 0; i < MSHRS; i++) begin : g_pair_i

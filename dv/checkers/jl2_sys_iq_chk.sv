@@ -25,21 +25,25 @@ module jl2_sys_iq_chk #(
 
   import jl2_ref_pkg::*;
 
-  longint         cycle = 0;
-  int             handle = -1;
-  bit             fresh = 1'b1;
+  longint         cycle;
+  int             handle;
+  bit             fresh;
   bit     [ 31:0] valid_pad;
   bit     [511:0] line_pad;
   bit     [ 31:0] valid_last;
   bit     [511:0] line_last;
 
   initial begin
+    cycle  = 0;
+    handle = -1;
+    fresh  = 1'b1;
     if (IQD > 8) $fatal(1, "jl2_sys_iq_chk: queue depth %0d exceeds the model port", IQD);
   end
 
   // --------------------------------------------------------------------------
   // Queue mirror for the ownership check
   // --------------------------------------------------------------------------
+  // verilator lint_off BLKSEQ  // monitor state is read back within the same cycle
   always @(posedge clk) begin
     cycle = cycle + 1;
     if (handle < 0) handle = jl2_coh_register($sformatf("%m"), int'(node), 0, 4, LINE_W);
@@ -60,6 +64,7 @@ module jl2_sys_iq_chk #(
       fresh = 1'b0;
     end
   end
+  // verilator lint_on BLKSEQ
 
   // --------------------------------------------------------------------------
   // No message for a queued line

@@ -15,9 +15,9 @@ module jl2_sys_vb_chk #(
 
   import jl2_ref_pkg::*;
 
-  longint         cycle = 0;
-  int             handle = -1;
-  bit             fresh = 1'b1;
+  longint         cycle;
+  int             handle;
+  bit             fresh;
   bit     [ 31:0] valid_pad;
   bit     [ 31:0] state_pad;
   bit     [511:0] line_pad;
@@ -26,10 +26,14 @@ module jl2_sys_vb_chk #(
   bit     [511:0] line_last;
 
   initial begin
+    cycle  = 0;
+    handle = -1;
+    fresh  = 1'b1;
     if (VICTIMS > 8) $fatal(1, "jl2_sys_vb_chk: %0d victims exceed the model port", VICTIMS);
   end
 
   // Only changes go to the model; the state is sent again after every reset
+  // verilator lint_off BLKSEQ  // monitor state is read back within the same cycle
   always @(posedge clk) begin
     cycle = cycle + 1;
     if (handle < 0) handle = jl2_coh_register($sformatf("%m"), int'(node), 0, 2, LINE_W);
@@ -52,6 +56,7 @@ module jl2_sys_vb_chk #(
       fresh = 1'b0;
     end
   end
+  // verilator lint_on BLKSEQ
 
 endmodule
 

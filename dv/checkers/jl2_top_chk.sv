@@ -4,11 +4,7 @@
 `include "jl2_defs.vh"
 
 module jl2_top_chk #(
-    parameter int CAPACITY     = 262144,
-    parameter int WAYS         = 8,
     parameter int MSHRS        = 16,
-    parameter int IQ_DEPTH     = 8,
-    parameter int VICTIMS      = 8,
     parameter int SNOOP_DEPTH  = 8,
     parameter int PADDR_WIDTH  = 48,
     // Cycles from the last fill beat to CompAck, not counting stalls below:
@@ -44,9 +40,7 @@ module jl2_top_chk #(
     input logic                   m_req_retain,
     input logic                   s_snp_valid,
     input logic                   s_snp_crd,
-    input logic                   s_snp_op,
     input logic [            7:0] s_snp_txn,
-    input logic [PADDR_WIDTH-7:0] s_snp_line,
     input logic                   m_rsp_valid,
     input logic                   m_rsp_crd,
     input logic                   m_rsp_op,
@@ -67,13 +61,11 @@ module jl2_top_chk #(
     input logic [            7:0] m_dat_txn,
     input logic [PADDR_WIDTH-7:0] m_dat_line,
     input logic [            2:0] m_dat_state,
-    input logic                   m_dat_beat,
     input logic                   s_dat_valid,
     input logic                   s_dat_crd,
     input logic [            5:0] s_dat_txn,
     input logic [PADDR_WIDTH-7:0] s_dat_line,
-    input logic [            2:0] s_dat_state,
-    input logic                   s_dat_beat
+    input logic [            2:0] s_dat_state
 );
 
   localparam int LINE_W = PADDR_WIDTH - 6;
@@ -82,7 +74,9 @@ module jl2_top_chk #(
   localparam int DAT_CREDITS = 2 * MSHRS;
   localparam int TXNS = 64;
 
-  longint cycle = 0;
+  longint cycle;
+
+  initial cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
   // ==========================================================================
@@ -315,6 +309,7 @@ module jl2_top_chk #(
     fails = 0;
   end
 
+  // verilator lint_off BLKSEQ  // monitor state is read back within the same cycle
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int t = 0; t < TXNS; t++) txn_phase[t] = TXN_IDLE;
@@ -412,8 +407,13 @@ module jl2_top_chk #(
           fail($sformatf("SnpResp id %0d with no snoop waiting", m_rsp_txn));
         snp_answered[m_rsp_txn] = 1'b1;
         snp_data[m_rsp_txn] = m_rsp_data;
-        if (m_rsp_dirty && !m_rsp_data)
-          fail($sformatf("SnpResp id %0d dirty without data", m_rsp_txn));
+        if (m_rsp_dirty != m_rsp_data)
+          fail($sformatf(
+               "SnpResp id %0d data %0d dirty %0d, snoop data is always dirty",
+               m_rsp_txn,
+               m_rsp_data,
+               m_rsp_dirty
+               ));
         if (m_rsp_dirty && !owner)
           fail($sformatf(
                "dirty snoop data for line 0x%0h from a cache that does not own it", m_rsp_line));
@@ -503,27 +503,24 @@ module jl2_top_chk #(
                  txn_allow[t]
                  ));
         end
-        if (txn_phase[t] != TXN_IDLE && cycle - txn_since[t] == WATCHDOG)
+        if (txn_phase[t] != TXN_IDLE && cycle - txn_since[t] == longint'(WATCHDOG))
           fail($sformatf("fabric txn %0d line 0x%0h open for %0d cycles", t, txn_line[t], WATCHDOG
                ));
       end
       for (int s = 0; s < 256; s++)
-      if (snp_open[s] && cycle - snp_since[s] == WATCHDOG)
+      if (snp_open[s] && cycle - snp_since[s] == longint'(WATCHDOG))
         fail($sformatf("snoop id %0d unanswered for %0d cycles", s, WATCHDOG));
       for (int i = 0; i < 64; i++)
-      if (id_open_reg[i] && cycle - id_since[i] == WATCHDOG)
+      if (id_open_reg[i] && cycle - id_since[i] == longint'(WATCHDOG))
         fail($sformatf("core request id %0d without response for %0d cycles", i, WATCHDOG));
     end
   end
+  // verilator lint_on BLKSEQ
 
 endmodule
 
 bind jl2_top jl2_top_chk #(
-    .CAPACITY   (CAPACITY),
-    .WAYS       (WAYS),
     .MSHRS      (MSHRS),
-    .IQ_DEPTH   (IQ_DEPTH),
-    .VICTIMS    (VICTIMS),
     .SNOOP_DEPTH(SNOOP_DEPTH),
     .PADDR_WIDTH(PADDR_WIDTH)
 ) u_jl2_top_chk (.*);

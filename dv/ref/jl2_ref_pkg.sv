@@ -99,9 +99,11 @@ package jl2_ref_pkg;
   // --------------------------------------------------------------------------
   // The testbench hands in a reader of the home memory, so the scoreboard can
   // seed the model on the first access to a line after reset.
+  // verilator lint_off DECLFILENAME  // the hook class belongs with the model imports
   virtual class home_reader;
     pure virtual function bit [511:0] read_line(input longint line);
   endclass
+  // verilator lint_on DECLFILENAME
 
   home_reader home;
 

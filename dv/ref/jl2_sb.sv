@@ -76,7 +76,7 @@ module jl2_sb #(
 
       if (s_core_req_valid && s_core_req_ready) begin
         longint line;
-        line = longint'(s_core_req_addr >> 6);
+        line = longint'(s_core_req_addr) >> 6;
         if ($isunknown({s_core_req_op, s_core_req_id, s_core_req_addr, s_core_req_size}))
           $error("jl2_sb cache %0d cycle %0d: unknown value on the core request", cache, cycle);
         if (jl2_ref_need_seed(line) != 0) seed_line(line);
@@ -86,7 +86,11 @@ module jl2_sb #(
         requests <= requests + 1;
       end
 
-      if (m_core_inv_valid) notices <= notices + 1;
+      if (m_core_inv_valid) begin
+        if ($isunknown(m_core_inv_line))
+          $error("jl2_sb cache %0d cycle %0d: unknown line on the line-loss notice", cache, cycle);
+        notices <= notices + 1;
+      end
     end
   end
 
@@ -94,13 +98,15 @@ module jl2_sb #(
   // End of test
   // --------------------------------------------------------------------------
   // One scoreboard closes the model for all caches before the verdict.
-  bit ended = 1'b0;
+  bit ended;
+
+  initial ended = 1'b0;
 
   always @(posedge clk) begin
     if (cache == 0 && jl2_tb_pkg::test_ending && !ended) begin
       int errs;
-      ended = 1'b1;
-      errs  = end_of_test(cycle, jl2_tb_pkg::num_caches);
+      ended <= 1'b1;
+      errs = end_of_test(cycle, jl2_tb_pkg::num_caches);
       if (errs != 0)
         jl2_tb_pkg::tb_error($sformatf("reference model and ownership check: %0d errors", errs));
     end

@@ -36,23 +36,23 @@ module jl2_core_drv #(
   // ==========================================================================
   // State
   // ==========================================================================
-  core_req_t    cur;
-  bit           cur_valid;
-  int           gap;
-  core_req_t    outstanding     [NUM_IDS];
-  bit           busy            [NUM_IDS];
-  core_result_t partial         [NUM_IDS];
-  bit           ready_seen;
+  core_req_t          cur;
+  bit                 cur_valid;
+  int                 gap;
+  core_req_t          outstanding [NUM_IDS];
+  bit                 busy        [NUM_IDS];
+  core_result_t       partial     [NUM_IDS];
+  bit                 ready_seen;
 
   // Held response for the stability check
-  bit           rsp_wait;
-  bit     [5:0] held_id;
-  bit     [1:0] held_status;
-  beat_t        held_data;
-  bit           held_beat;
-  bit           held_last;
+  bit                 rsp_wait;
+  bit           [5:0] held_id;
+  bit           [1:0] held_status;
+  beat_t              held_data;
+  bit                 held_beat;
+  bit                 held_last;
 
-  bit trace;
+  bit                 trace;
   initial trace = $test$plusargs("TRACE");
 
   function automatic string who();
@@ -114,8 +114,16 @@ module jl2_core_drv #(
     bit expect_beat;
     id = s_core_rsp_id;
     if (trace)
-      $display("[%0d] core c%0d response id %0d status %0d beat %0d last %0d data %h", cycle, CACHE,
-               id, s_core_rsp_status, s_core_rsp_beat, s_core_rsp_last, s_core_rsp_data);
+      $display(
+          "[%0d] core c%0d response id %0d status %0d beat %0d last %0d data %h",
+          cycle,
+          CACHE,
+          id,
+          s_core_rsp_status,
+          s_core_rsp_beat,
+          s_core_rsp_last,
+          s_core_rsp_data
+      );
     if (!busy[id]) begin
       tb_error($sformatf("%s: response for id %0d with no request outstanding", who(), id));
       return;
@@ -137,19 +145,32 @@ module jl2_core_drv #(
     if (s_core_rsp_status == `JL2_RSP_SC_FAIL && r.op != `JL2_OP_SC)
       tb_error($sformatf("%s: id %0d op %0d answered SC_FAIL", who(), id, r.op));
     if (s_core_rsp_status == `JL2_RSP_ERROR) begin
-      if (partial[id].beats > 2) tb_error($sformatf("%s: id %0d error response too long", who(), id));
+      if (partial[id].beats > 2)
+        tb_error($sformatf("%s: id %0d error response too long", who(), id));
     end else if (r.op == `JL2_OP_LOAD && r.size == `JL2_SIZE_64) begin
       expect_beat = (partial[id].beats == 1) ? r.addr[5] : !r.addr[5];
       if (s_core_rsp_beat != expect_beat)
-        tb_error($sformatf("%s: id %0d 64-byte load beat %0d arrived as beat %0d", who(), id,
-                           expect_beat, s_core_rsp_beat));
+        tb_error($sformatf(
+                 "%s: id %0d 64-byte load beat %0d arrived as beat %0d",
+                 who(),
+                 id,
+                 expect_beat,
+                 s_core_rsp_beat
+                 ));
       if (s_core_rsp_last != (partial[id].beats == 2))
-        tb_error($sformatf("%s: id %0d 64-byte load last flag %0d on beat %0d", who(), id,
-                           s_core_rsp_last, partial[id].beats));
+        tb_error($sformatf(
+                 "%s: id %0d 64-byte load last flag %0d on beat %0d",
+                 who(),
+                 id,
+                 s_core_rsp_last,
+                 partial[id].beats
+                 ));
     end else begin
       if (op_has_data(r.op) && s_core_rsp_beat != r.addr[5])
-        tb_error($sformatf("%s: id %0d data beat %0d for address beat %0d", who(), id,
-                           s_core_rsp_beat, r.addr[5]));
+        tb_error(
+            $sformatf(
+            "%s: id %0d data beat %0d for address beat %0d", who(), id, s_core_rsp_beat, r.addr[5]
+            ));
       if (!s_core_rsp_last)
         tb_error($sformatf("%s: id %0d op %0d response without last", who(), id, r.op));
     end
@@ -189,8 +210,17 @@ module jl2_core_drv #(
       // Acceptance
       if (cur_valid && s_core_req_valid && s_core_req_ready) begin
         if (trace)
-          $display("[%0d] core c%0d accept id %0d op %0d addr 0x%0h size %0d amo %0d strb %h", cycle,
-                   CACHE, cur.id, cur.op, cur.addr, cur.size, cur.amo, cur.wstrb);
+          $display(
+              "[%0d] core c%0d accept id %0d op %0d addr 0x%0h size %0d amo %0d strb %h",
+              cycle,
+              CACHE,
+              cur.id,
+              cur.op,
+              cur.addr,
+              cur.size,
+              cur.amo,
+              cur.wstrb
+          );
         if (busy[cur.id])
           tb_error($sformatf("%s: id %0d reused before its response", who(), cur.id));
         outstanding[cur.id] = cur;

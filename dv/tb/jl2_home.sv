@@ -48,25 +48,25 @@ module jl2_home (
   } tkind_t;
 
   typedef struct {
-    int         kind;          // tkind_t
-    int         cache;
-    req_msg_t   req;
-    bit         as_unique;     // ReadUnique, or an Upgrade served as one
-    bit         dataless;      // Upgrade from a holder
-    bit         was_owner;     // requester owned the line at start
-    longint     arrival;
-    longint     ready_at;
+    int          kind;          // tkind_t
+    int          cache;
+    req_msg_t    req;
+    bit          as_unique;     // ReadUnique, or an Upgrade served as one
+    bit          dataless;      // Upgrade from a holder
+    bit          was_owner;     // requester owned the line at start
+    longint      arrival;
+    longint      ready_at;
     bit [NC-1:0] to_snoop;
-    bit         snp_op;
-    int         snoops_open;
-    bit         dirty_seen;
-    bit         have_data;
-    line_data_t data;
-    bit         granted;
-    int         beats_got;
-    bit [2:0]   wb_state;
-    bit         wb_owner;
-    int         probe_ticket;
+    bit          snp_op;
+    int          snoops_open;
+    bit          dirty_seen;
+    bit          have_data;
+    line_data_t  data;
+    bit          granted;
+    int          beats_got;
+    bit [2:0]    wb_state;
+    bit          wb_owner;
+    int          probe_ticket;
   } txn_t;
 
   typedef struct {
@@ -86,26 +86,26 @@ module jl2_home (
   // ==========================================================================
   // State
   // ==========================================================================
-  qreq_t      reqq[$];
-  hcmd_t      probeq[$];
-  txn_t       act[line_t];
-  snp_t       snps[int];
-  int         snp_next;
+  qreq_t     reqq       [     $];
+  hcmd_t     probeq     [     $];
+  txn_t      act        [line_t];
+  snp_t      snps       [int];
+  int        snp_next;
 
-  snp_msg_t   snp_outq [NC][$];
-  hrsp_msg_t  hrsp_outq[NC][$];
-  hdat_msg_t  hdat_outq[NC][$];
-  int         snp_credit [NC];
-  int         hrsp_credit[NC];
-  int         hdat_credit[NC];
+  snp_msg_t  snp_outq   [    NC] [$];
+  hrsp_msg_t hrsp_outq  [    NC] [$];
+  hdat_msg_t hdat_outq  [    NC] [$];
+  int        snp_credit [    NC];
+  int        hrsp_credit[    NC];
+  int        hdat_credit[    NC];
 
   // Credits this home owes or has lent, per cache link
-  int         req_due [NC];
-  int         crsp_due[NC];
-  int         cdat_due[NC];
-  int         req_lent [NC];
-  int         crsp_lent[NC];
-  int         cdat_lent[NC];
+  int        req_due    [    NC];
+  int        crsp_due   [    NC];
+  int        cdat_due   [    NC];
+  int        req_lent   [    NC];
+  int        crsp_lent  [    NC];
+  int        cdat_lent  [    NC];
 
   // ==========================================================================
   // Helpers
@@ -119,8 +119,17 @@ module jl2_home (
                                   bit flag);
     fab_evt_t e;
     if (trace)
-      $display("[%0d] fabric c%0d %s op %0d txn %0d line 0x%0h state %0d flag %0d", cycle, c,
-               ch.name(), op, txn, line, state, flag);
+      $display(
+          "[%0d] fabric c%0d %s op %0d txn %0d line 0x%0h state %0d flag %0d",
+          cycle,
+          c,
+          ch.name(),
+          op,
+          txn,
+          line,
+          state,
+          flag
+      );
     if (!cfg.log_enable) return;
     e.cyc = cycle;
     e.cache = c;
@@ -191,11 +200,11 @@ module jl2_home (
     bit first;
     first = (cfg.beat_swap_pct > 0 && ($urandom % 100) < cfg.beat_swap_pct);
     for (int b = 0; b < 2; b++) begin
-      m.txn = t.req.txn;
-      m.line = t.req.line;
+      m.txn   = t.req.txn;
+      m.line  = t.req.line;
       m.state = state;
-      m.beat = (b == 0) ? first : !first;
-      m.data = m.beat ? t.data[511:256] : t.data[255:0];
+      m.beat  = (b == 0) ? first : !first;
+      m.data  = m.beat ? t.data[511:256] : t.data[255:0];
       hdat_outq[c].push_back(m);
     end
   endfunction
@@ -223,13 +232,20 @@ module jl2_home (
     // A second transaction for one line before the first could have ended
     if (m.op != `JL2_REQ_EVC) begin
       foreach (reqq[i])
-        if (reqq[i].cache == c && reqq[i].msg.line == m.line && reqq[i].msg.op != `JL2_REQ_EVC)
-          herr($sformatf("cache %0d op %0d for %s while op %0d waits", c, m.op, lstr(m.line),
-                         reqq[i].msg.op));
-      if (act.exists(m.line) && act[m.line].cache == c && act[m.line].kind != T_PROBE &&
-          !act[m.line].granted)
-        herr($sformatf("cache %0d op %0d for %s before its open transaction was answered", c,
-                       m.op, lstr(m.line)));
+      if (reqq[i].cache == c && reqq[i].msg.line == m.line && reqq[i].msg.op != `JL2_REQ_EVC)
+        herr($sformatf(
+             "cache %0d op %0d for %s while op %0d waits", c, m.op, lstr(m.line), reqq[i].msg.op));
+      if (act.exists(
+              m.line
+          ) && act[m.line].cache == c && act[m.line].kind != T_PROBE && !act[m.line].granted)
+        herr($sformatf(
+             "cache %0d op %0d for %s before its open transaction was answered",
+             c,
+             m.op,
+             lstr(
+                 m.line
+             )
+             ));
     end
 
     q.cache = c;
@@ -277,7 +293,7 @@ module jl2_home (
 
       `JL2_REQ_RS: begin
         t.kind = T_GRANT;
-        if (holders(d)[c])
+        if (holders(d) [c])
           herr($sformatf("cache %0d ReadShared of %s it holds", c, lstr(q.msg.line)));
         if (d.owner >= 0 && d.owner != c) begin
           t.to_snoop[d.owner] = 1'b1;
@@ -288,22 +304,22 @@ module jl2_home (
       `JL2_REQ_RU: begin
         t.kind = T_GRANT;
         t.as_unique = 1;
-        if (holders(d)[c])
+        if (holders(d) [c])
           herr($sformatf("cache %0d ReadUnique of %s it holds", c, lstr(q.msg.line)));
         t.to_snoop = others;
-        t.snp_op = `JL2_SNP_INV;
+        t.snp_op   = `JL2_SNP_INV;
       end
 
       `JL2_REQ_UPG: begin
         t.kind = T_GRANT;
-        t.as_unique = !holders(d)[c];
-        t.dataless = holders(d)[c];
+        t.as_unique = !holders(d) [c];
+        t.dataless = holders(d) [c];
         t.was_owner = (d.owner == c);
         if (t.was_owner && d.owner_state != `JL2_ST_O)
-          herr($sformatf("cache %0d Upgrade of %s it owns in state %0d", c, lstr(q.msg.line),
-                         d.owner_state));
+          herr($sformatf(
+               "cache %0d Upgrade of %s it owns in state %0d", c, lstr(q.msg.line), d.owner_state));
         t.to_snoop = others;
-        t.snp_op = `JL2_SNP_INV;
+        t.snp_op   = `JL2_SNP_INV;
       end
 
       default: return;
@@ -351,8 +367,8 @@ module jl2_home (
 
     if (s.op == `JL2_SNP_INV) begin
       if (s.state != `JL2_ST_I)
-        herr($sformatf("cache %0d answered SnpInv of %s with state %0d", s.cache, lstr(s.line),
-                       s.state));
+        herr($sformatf(
+             "cache %0d answered SnpInv of %s with state %0d", s.cache, lstr(s.line), s.state));
       if (d.owner == s.cache) d.owner = -1;
       d.sharers[s.cache] = 1'b0;
     end else begin
@@ -363,9 +379,9 @@ module jl2_home (
         end
         `JL2_ST_S: begin
           if (s.dirty)
-            herr($sformatf("cache %0d kept S after giving dirty data of %s", s.cache,
-                           lstr(s.line)));
-          if (!holders(d)[s.cache])
+            herr($sformatf("cache %0d kept S after giving dirty data of %s", s.cache, lstr(s.line)
+                 ));
+          if (!holders(d) [s.cache])
             herr($sformatf("cache %0d answered S for %s it does not hold", s.cache, lstr(s.line)));
           if (d.owner == s.cache) d.owner = -1;
           d.sharers[s.cache] = 1'b1;
@@ -374,14 +390,14 @@ module jl2_home (
           if (d.owner != s.cache)
             herr($sformatf("cache %0d answered O for %s it does not own", s.cache, lstr(s.line)));
           if (!s.data || !s.dirty)
-            herr($sformatf("cache %0d answered O for %s without dirty data", s.cache,
-                           lstr(s.line)));
+            herr($sformatf("cache %0d answered O for %s without dirty data", s.cache, lstr(s.line)
+                 ));
           d.owner = s.cache;
           d.owner_state = `JL2_ST_O;
         end
         default:
-        herr($sformatf("cache %0d answered SnpShared of %s with state %0d", s.cache, lstr(s.line),
-                       s.state));
+        herr($sformatf(
+             "cache %0d answered SnpShared of %s with state %0d", s.cache, lstr(s.line), s.state));
       endcase
     end
 
@@ -426,8 +442,9 @@ module jl2_home (
 
     if (m.op == `JL2_MRSP_SNPRESP) begin
       id = int'(m.txn);
-      if (!snps.exists(id) || snps[id].cache != c || snps[id].line != m.line ||
-          snps[id].rsp_got) begin
+      if (!snps.exists(
+              id
+          ) || snps[id].cache != c || snps[id].line != m.line || snps[id].rsp_got) begin
         herr($sformatf("cache %0d SnpResp %0d for %s matches no snoop", c, id, lstr(m.line)));
         return;
       end
@@ -439,8 +456,10 @@ module jl2_home (
       snps[id].dirty = m.dirty;
       snoop_check(id);
     end else begin
-      if (!act.exists(m.line) || act[m.line].kind != T_GRANT || act[m.line].cache != c ||
-          !act[m.line].granted || int'(act[m.line].req.txn) != int'(m.txn)) begin
+      if (!act.exists(
+              m.line
+          ) || act[m.line].kind != T_GRANT || act[m.line].cache != c || !act[m.line].granted ||
+              int'(act[m.line].req.txn) != int'(m.txn)) begin
         herr($sformatf("cache %0d CompAck %0d for %s matches no grant", c, m.txn, lstr(m.line)));
         return;
       end
@@ -449,7 +468,7 @@ module jl2_home (
   endfunction
 
   function automatic void cdat_arrive(int c, cdat_msg_t m);
-    int id;
+    int   id;
     txn_t t;
     log_evt(c, CH_CDAT, int'(m.kind), int'(m.txn), m.line, m.state, m.beat);
     if (cdat_lent[c] <= 0) herr($sformatf("cache %0d data without credit", c));
@@ -459,10 +478,14 @@ module jl2_home (
 
     if (m.kind == `JL2_MDAT_SNP) begin
       id = int'(m.txn);
-      if (!snps.exists(id) || snps[id].cache != c || snps[id].line != m.line ||
-          snps[id].beat_mask[m.beat] || (snps[id].rsp_got && !snps[id].data)) begin
-        herr($sformatf("cache %0d snoop data %0d beat %0d for %s matches no snoop", c, id, m.beat,
-                       lstr(m.line)));
+      if (!snps.exists(
+              id
+          ) || snps[id].cache != c || snps[id].line != m.line || snps[id].beat_mask[m.beat] ||
+              (snps[id].rsp_got && !snps[id].data)) begin
+        herr(
+            $sformatf(
+            "cache %0d snoop data %0d beat %0d for %s matches no snoop", c, id, m.beat, lstr(m.line)
+            ));
         return;
       end
       snps[id].beat_mask[m.beat] = 1'b1;
@@ -474,10 +497,12 @@ module jl2_home (
     end
 
     // Writeback data
-    if (!act.exists(m.line) || act[m.line].kind != T_WB || act[m.line].cache != c ||
-        !act[m.line].granted || int'(act[m.line].req.txn) != int'(m.txn)) begin
-      herr($sformatf("cache %0d Writeback data %0d for %s matches no Writeback", c, m.txn,
-                     lstr(m.line)));
+    if (!act.exists(
+            m.line
+        ) || act[m.line].kind != T_WB || act[m.line].cache != c || !act[m.line].granted ||
+            int'(act[m.line].req.txn) != int'(m.txn)) begin
+      herr($sformatf(
+           "cache %0d Writeback data %0d for %s matches no Writeback", c, m.txn, lstr(m.line)));
       return;
     end
     t = act[m.line];
@@ -503,8 +528,9 @@ module jl2_home (
       return;
     end
     if (!t.wb_owner || d.owner != t.cache) begin
-      herr($sformatf("cache %0d wrote back %s in state %0d without owning it", t.cache, lstr(line),
-                     t.wb_state));
+      herr($sformatf(
+           "cache %0d wrote back %s in state %0d without owning it", t.cache, lstr(line), t.wb_state
+           ));
       return;
     end
     if (!(t.wb_state inside {`JL2_ST_M, `JL2_ST_O}))
@@ -643,11 +669,11 @@ module jl2_home (
           end
           HCMD_DAT: begin
             hdat_msg_t m;
-            m.txn = 6'(cmd.txn);
-            m.line = cmd.line;
+            m.txn   = 6'(cmd.txn);
+            m.line  = cmd.line;
             m.state = cmd.state;
-            m.beat = cmd.beat;
-            m.data = cmd.data;
+            m.beat  = cmd.beat;
+            m.data  = cmd.data;
             hdat_outq[cmd.cache].push_back(m);
             hcmd_results[cmd.ticket].done = 1;
           end
@@ -675,9 +701,12 @@ module jl2_home (
       blocked.delete();
       for (int i = 0; i < reqq.size(); i++) begin
         key = {2'(reqq[i].cache), reqq[i].msg.line};
-        if (blocked.exists(key) || act.exists(reqq[i].msg.line) ||
-            (cfg.home_hold_wb && reqq[i].msg.op == `JL2_REQ_WB) ||
-            (cfg.home_reorder_pct > 0 && ($urandom % 100) < cfg.home_reorder_pct)) begin
+        if (blocked.exists(
+                key
+            ) || act.exists(
+                reqq[i].msg.line
+            ) || (cfg.home_hold_wb && reqq[i].msg.op == `JL2_REQ_WB) ||
+                (cfg.home_reorder_pct > 0 && ($urandom % 100) < cfg.home_reorder_pct)) begin
           blocked[key] = 1;
           continue;
         end
@@ -702,7 +731,7 @@ module jl2_home (
           m = snp_outq[c].pop_front();
           snp_credit[c]--;
           snp_valid[c] <= 1'b1;
-          snp_msg[c] <= m;
+          snp_msg[c]   <= m;
           log_evt(c, CH_SNP, int'(m.op), int'(m.txn), m.line, 3'd0, 1'b0);
         end
         if (hrsp_outq[c].size() > 0 && hrsp_credit[c] > 0) begin
@@ -710,7 +739,7 @@ module jl2_home (
           m = hrsp_outq[c].pop_front();
           hrsp_credit[c]--;
           hrsp_valid[c] <= 1'b1;
-          hrsp_msg[c] <= m;
+          hrsp_msg[c]   <= m;
           log_evt(c, CH_HRSP, int'(m.op), int'(m.txn), m.line, m.state, 1'b0);
         end
         if (hdat_outq[c].size() > 0 && hdat_credit[c] > 0) begin
@@ -718,7 +747,7 @@ module jl2_home (
           m = hdat_outq[c].pop_front();
           hdat_credit[c]--;
           hdat_valid[c] <= 1'b1;
-          hdat_msg[c] <= m;
+          hdat_msg[c]   <= m;
           log_evt(c, CH_HDAT, 0, int'(m.txn), m.line, m.state, m.beat);
         end
       end
@@ -755,7 +784,8 @@ module jl2_home (
   always @(posedge clk) begin
     int n;
     n = reqq.size() + probeq.size() + act.size() + snps.size() + hcmd_q.size();
-    for (int c = 0; c < NC; c++) n += snp_outq[c].size() + hrsp_outq[c].size() + hdat_outq[c].size();
+    for (int c = 0; c < NC; c++)
+    n += snp_outq[c].size() + hrsp_outq[c].size() + hdat_outq[c].size();
     home_open <= n;
   end
 

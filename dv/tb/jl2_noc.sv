@@ -4,71 +4,71 @@
 module jl2_noc #(
     parameter int PADDR_WIDTH = 48
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
     // cache side
-    input  logic                         m_req_valid,
-    output logic                         m_req_crd,
-    input  logic [                  2:0] m_req_op,
-    input  logic [                  5:0] m_req_txn,
-    input  logic [        PADDR_WIDTH-7:0] m_req_line,
-    input  logic [                  6:0] m_req_src,
-    input  logic                         m_req_retain,
-    output logic                         s_snp_valid,
-    input  logic                         s_snp_crd,
-    output logic                         s_snp_op,
-    output logic [                  7:0] s_snp_txn,
-    output logic [        PADDR_WIDTH-7:0] s_snp_line,
-    input  logic                         m_rsp_valid,
-    output logic                         m_rsp_crd,
-    input  logic                         m_rsp_op,
-    input  logic [                  7:0] m_rsp_txn,
-    input  logic [        PADDR_WIDTH-7:0] m_rsp_line,
-    input  logic [                  6:0] m_rsp_src,
-    input  logic [                  2:0] m_rsp_state,
-    input  logic                         m_rsp_data,
-    input  logic                         m_rsp_dirty,
-    output logic                         s_rsp_valid,
-    input  logic                         s_rsp_crd,
-    output logic                         s_rsp_op,
-    output logic [                  5:0] s_rsp_txn,
-    output logic [        PADDR_WIDTH-7:0] s_rsp_line,
-    output logic [                  2:0] s_rsp_state,
-    input  logic                         m_dat_valid,
-    output logic                         m_dat_crd,
-    input  logic                         m_dat_kind,
-    input  logic [                  7:0] m_dat_txn,
-    input  logic [        PADDR_WIDTH-7:0] m_dat_line,
-    input  logic [                  6:0] m_dat_src,
-    input  logic [                  2:0] m_dat_state,
-    input  logic                         m_dat_beat,
-    input  logic [                255:0] m_dat_data,
-    output logic                         s_dat_valid,
-    input  logic                         s_dat_crd,
-    output logic [                  5:0] s_dat_txn,
-    output logic [        PADDR_WIDTH-7:0] s_dat_line,
-    output logic [                  2:0] s_dat_state,
-    output logic                         s_dat_beat,
-    output logic [                255:0] s_dat_data,
+    input  logic                                    m_req_valid,
+    output logic                                    m_req_crd,
+    input  logic                  [            2:0] m_req_op,
+    input  logic                  [            5:0] m_req_txn,
+    input  logic                  [PADDR_WIDTH-7:0] m_req_line,
+    input  logic                  [            6:0] m_req_src,
+    input  logic                                    m_req_retain,
+    output logic                                    s_snp_valid,
+    input  logic                                    s_snp_crd,
+    output logic                                    s_snp_op,
+    output logic                  [            7:0] s_snp_txn,
+    output logic                  [PADDR_WIDTH-7:0] s_snp_line,
+    input  logic                                    m_rsp_valid,
+    output logic                                    m_rsp_crd,
+    input  logic                                    m_rsp_op,
+    input  logic                  [            7:0] m_rsp_txn,
+    input  logic                  [PADDR_WIDTH-7:0] m_rsp_line,
+    input  logic                  [            6:0] m_rsp_src,
+    input  logic                  [            2:0] m_rsp_state,
+    input  logic                                    m_rsp_data,
+    input  logic                                    m_rsp_dirty,
+    output logic                                    s_rsp_valid,
+    input  logic                                    s_rsp_crd,
+    output logic                                    s_rsp_op,
+    output logic                  [            5:0] s_rsp_txn,
+    output logic                  [PADDR_WIDTH-7:0] s_rsp_line,
+    output logic                  [            2:0] s_rsp_state,
+    input  logic                                    m_dat_valid,
+    output logic                                    m_dat_crd,
+    input  logic                                    m_dat_kind,
+    input  logic                  [            7:0] m_dat_txn,
+    input  logic                  [PADDR_WIDTH-7:0] m_dat_line,
+    input  logic                  [            6:0] m_dat_src,
+    input  logic                  [            2:0] m_dat_state,
+    input  logic                                    m_dat_beat,
+    input  logic                  [          255:0] m_dat_data,
+    output logic                                    s_dat_valid,
+    input  logic                                    s_dat_crd,
+    output logic                  [            5:0] s_dat_txn,
+    output logic                  [PADDR_WIDTH-7:0] s_dat_line,
+    output logic                  [            2:0] s_dat_state,
+    output logic                                    s_dat_beat,
+    output logic                  [          255:0] s_dat_data,
     // home side
-    output logic                         h_req_valid,
-    output jl2_tb_pkg::req_msg_t         h_req_msg,
-    input  logic                         h_req_crd,
-    input  logic                         h_snp_valid,
-    input  jl2_tb_pkg::snp_msg_t         h_snp_msg,
-    output logic                         h_snp_crd,
-    output logic                         h_crsp_valid,
-    output jl2_tb_pkg::crsp_msg_t        h_crsp_msg,
-    input  logic                         h_crsp_crd,
-    input  logic                         h_hrsp_valid,
-    input  jl2_tb_pkg::hrsp_msg_t        h_hrsp_msg,
-    output logic                         h_hrsp_crd,
-    output logic                         h_cdat_valid,
-    output jl2_tb_pkg::cdat_msg_t        h_cdat_msg,
-    input  logic                         h_cdat_crd,
-    input  logic                         h_hdat_valid,
-    input  jl2_tb_pkg::hdat_msg_t        h_hdat_msg,
-    output logic                         h_hdat_crd
+    output logic                                    h_req_valid,
+    output jl2_tb_pkg::req_msg_t                    h_req_msg,
+    input  logic                                    h_req_crd,
+    input  logic                                    h_snp_valid,
+    input  jl2_tb_pkg::snp_msg_t                    h_snp_msg,
+    output logic                                    h_snp_crd,
+    output logic                                    h_crsp_valid,
+    output jl2_tb_pkg::crsp_msg_t                   h_crsp_msg,
+    input  logic                                    h_crsp_crd,
+    input  logic                                    h_hrsp_valid,
+    input  jl2_tb_pkg::hrsp_msg_t                   h_hrsp_msg,
+    output logic                                    h_hrsp_crd,
+    output logic                                    h_cdat_valid,
+    output jl2_tb_pkg::cdat_msg_t                   h_cdat_msg,
+    input  logic                                    h_cdat_crd,
+    input  logic                                    h_hdat_valid,
+    input  jl2_tb_pkg::hdat_msg_t                   h_hdat_msg,
+    output logic                                    h_hdat_crd
 );
   import jl2_tb_pkg::*;
 
@@ -125,7 +125,9 @@ module jl2_noc #(
   // ==========================================================================
   // Message links
   // ==========================================================================
-  jl2_noc_link #(.WIDTH($bits(req_msg_t))) u_req (
+  jl2_noc_link #(
+      .WIDTH($bits(req_msg_t))
+  ) u_req (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (m_req_valid),
@@ -134,7 +136,9 @@ module jl2_noc #(
       .out_msg  (h_req_msg)
   );
 
-  jl2_noc_link #(.WIDTH($bits(snp_msg_t))) u_snp (
+  jl2_noc_link #(
+      .WIDTH($bits(snp_msg_t))
+  ) u_snp (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (h_snp_valid),
@@ -143,7 +147,9 @@ module jl2_noc #(
       .out_msg  (snp_out)
   );
 
-  jl2_noc_link #(.WIDTH($bits(crsp_msg_t))) u_crsp (
+  jl2_noc_link #(
+      .WIDTH($bits(crsp_msg_t))
+  ) u_crsp (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (m_rsp_valid),
@@ -152,7 +158,9 @@ module jl2_noc #(
       .out_msg  (h_crsp_msg)
   );
 
-  jl2_noc_link #(.WIDTH($bits(hrsp_msg_t))) u_hrsp (
+  jl2_noc_link #(
+      .WIDTH($bits(hrsp_msg_t))
+  ) u_hrsp (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (h_hrsp_valid),
@@ -161,7 +169,9 @@ module jl2_noc #(
       .out_msg  (hrsp_out)
   );
 
-  jl2_noc_link #(.WIDTH($bits(cdat_msg_t))) u_cdat (
+  jl2_noc_link #(
+      .WIDTH($bits(cdat_msg_t))
+  ) u_cdat (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (m_dat_valid),
@@ -170,7 +180,9 @@ module jl2_noc #(
       .out_msg  (h_cdat_msg)
   );
 
-  jl2_noc_link #(.WIDTH($bits(hdat_msg_t))) u_hdat (
+  jl2_noc_link #(
+      .WIDTH($bits(hdat_msg_t))
+  ) u_hdat (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (h_hdat_valid),
@@ -189,7 +201,9 @@ module jl2_noc #(
   logic unused_cdat_crd;
   logic unused_hdat_crd;
 
-  jl2_noc_link #(.WIDTH(1)) u_req_crd (
+  jl2_noc_link #(
+      .WIDTH(1)
+  ) u_req_crd (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (h_req_crd),
@@ -198,7 +212,9 @@ module jl2_noc #(
       .out_msg  (unused_req_crd)
   );
 
-  jl2_noc_link #(.WIDTH(1)) u_snp_crd (
+  jl2_noc_link #(
+      .WIDTH(1)
+  ) u_snp_crd (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (s_snp_crd),
@@ -207,7 +223,9 @@ module jl2_noc #(
       .out_msg  (unused_snp_crd)
   );
 
-  jl2_noc_link #(.WIDTH(1)) u_crsp_crd (
+  jl2_noc_link #(
+      .WIDTH(1)
+  ) u_crsp_crd (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (h_crsp_crd),
@@ -216,7 +234,9 @@ module jl2_noc #(
       .out_msg  (unused_crsp_crd)
   );
 
-  jl2_noc_link #(.WIDTH(1)) u_hrsp_crd (
+  jl2_noc_link #(
+      .WIDTH(1)
+  ) u_hrsp_crd (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (s_rsp_crd),
@@ -225,7 +245,9 @@ module jl2_noc #(
       .out_msg  (unused_hrsp_crd)
   );
 
-  jl2_noc_link #(.WIDTH(1)) u_cdat_crd (
+  jl2_noc_link #(
+      .WIDTH(1)
+  ) u_cdat_crd (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (h_cdat_crd),
@@ -234,7 +256,9 @@ module jl2_noc #(
       .out_msg  (unused_cdat_crd)
   );
 
-  jl2_noc_link #(.WIDTH(1)) u_hdat_crd (
+  jl2_noc_link #(
+      .WIDTH(1)
+  ) u_hdat_crd (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (s_dat_crd),

@@ -81,26 +81,26 @@ package jl2_tb_pkg;
   // Knobs
   // ==========================================================================
   typedef struct {
-    int req_gap_pct;      // chance of an idle cycle before each core request
-    int req_gap_max;      // longest idle gap, cycles
-    int rsp_stall_pct;    // chance that s_core_rsp_ready is low in a cycle
-    int home_latency;     // fixed mode: grant data this many cycles after arrival
-    bit home_random;      // random latency mode
-    int home_lat_min;
-    int home_lat_max;
-    int home_reorder_pct; // chance that a ready request of another line goes first
-    int crd_hold_pct;     // chance that a due credit return is held for a cycle
-    int req_credits;      // credits given per cache after reset, 1 to 15
-    int rsp_credits;
-    int dat_credits;
-    int noc_delay_max;    // extra delay per message, 0 to this many cycles
-    int noc_stall_pct;    // chance that a link holds its head for a cycle
-    int beat_swap_pct;    // chance that grant data sends beat 1 first
-    bit home_hold_wb;     // Writebacks wait at the home while set
-    bit snp_hold;         // snoops of snp_hold_line wait at the home while set
+    int    req_gap_pct;       // chance of an idle cycle before each core request
+    int    req_gap_max;       // longest idle gap, cycles
+    int    rsp_stall_pct;     // chance that s_core_rsp_ready is low in a cycle
+    int    home_latency;      // fixed mode: grant data this many cycles after arrival
+    bit    home_random;       // random latency mode
+    int    home_lat_min;
+    int    home_lat_max;
+    int    home_reorder_pct;  // chance that a ready request of another line goes first
+    int    crd_hold_pct;      // chance that a due credit return is held for a cycle
+    int    req_credits;       // credits given per cache after reset, 1 to 15
+    int    rsp_credits;
+    int    dat_credits;
+    int    noc_delay_max;     // extra delay per message, 0 to this many cycles
+    int    noc_stall_pct;     // chance that a link holds its head for a cycle
+    int    beat_swap_pct;     // chance that grant data sends beat 1 first
+    bit    home_hold_wb;      // Writebacks wait at the home while set
+    bit    snp_hold;          // snoops of snp_hold_line wait at the home while set
     line_t snp_hold_line;
-    bit log_enable;       // keep the fabric message log
-    int timeout_cycles;   // watchdog of one test
+    bit    log_enable;        // keep the fabric message log
+    int    timeout_cycles;    // watchdog of one test
   } tb_cfg_t;
 
   tb_cfg_t cfg = '{
@@ -147,32 +147,32 @@ package jl2_tb_pkg;
   // ==========================================================================
   // Time and reset
   // ==========================================================================
-  longint cycle;          // clock edges since time zero
-  int num_caches;         // caches in this build
-  int reset_count;        // resets applied since time zero
-  int reset_request;      // cycles of reset asked for by a test, 0 when none
-  bit test_ending;        // set when the test body is done, before the final checks
+  longint cycle;  // clock edges since time zero
+  int num_caches;  // caches in this build
+  int reset_count;  // resets applied since time zero
+  int reset_request;  // cycles of reset asked for by a test, 0 when none
+  bit test_ending;  // set when the test body is done, before the final checks
   longint ready_cycle[MAX_CACHES];  // first cycle with s_core_req_ready after the last reset
 
   // ==========================================================================
   // Core requests and results
   // ==========================================================================
   typedef struct {
-    int       ticket;
-    bit [3:0] op;
-    bit [5:0] id;
-    addr_t    addr;
-    bit [2:0] size;
-    beat_t    wdata;
+    int        ticket;
+    bit [3:0]  op;
+    bit [5:0]  id;
+    addr_t     addr;
+    bit [2:0]  size;
+    beat_t     wdata;
     bit [31:0] wstrb;
-    bit [3:0] amo;
-    bit       keep;     // store the result for the test
+    bit [3:0]  amo;
+    bit        keep;    // store the result for the test
   } core_req_t;
 
   typedef struct {
     bit         done;
-    bit [2:0]   status;   // OKAY, SC_FAIL, ERROR or STATUS_LOST
-    line_data_t data;     // beat 0 in [255:0], beat 1 in [511:256]
+    bit [2:0]   status;        // OKAY, SC_FAIL, ERROR or STATUS_LOST
+    line_data_t data;          // beat 0 in [255:0], beat 1 in [511:256]
     int         beats;
     bit         first_beat;
     longint     accept_cycle;
@@ -180,12 +180,12 @@ package jl2_tb_pkg;
     longint     last_cycle;
   } core_result_t;
 
-  core_req_t    req_q[MAX_CACHES][$];
+  core_req_t req_q[MAX_CACHES][$];
   core_result_t results[int];
-  bit           id_busy[MAX_CACHES][NUM_IDS];
-  int           id_next[MAX_CACHES];
-  int           next_ticket = 1;
-  int           in_flight[MAX_CACHES];   // queued or outstanding requests
+  bit id_busy[MAX_CACHES][NUM_IDS];
+  int id_next[MAX_CACHES];
+  int next_ticket = 1;
+  int in_flight[MAX_CACHES];  // queued or outstanding requests
 
   // Line-loss notices seen on m_core_inv
   typedef struct {
@@ -218,12 +218,12 @@ package jl2_tb_pkg;
 
   // Directory entry; owner -1 means none
   typedef struct {
-    int       owner;
-    bit [2:0] owner_state;   // E, O or M as granted or learned
+    int                  owner;
+    bit [2:0]            owner_state;  // E, O or M as granted or learned
     bit [MAX_CACHES-1:0] sharers;
   } dir_t;
   dir_t dir[line_t];
-  int home_open;          // requests, transactions and messages the home still holds
+  int home_open;  // requests, transactions and messages the home still holds
 
   // ==========================================================================
   // Fabric message log
@@ -245,7 +245,7 @@ package jl2_tb_pkg;
     int       txn;
     line_t    line;
     bit [2:0] state;
-    bit       flag;    // retain, data-follows or beat
+    bit       flag;   // retain, data-follows or beat
   } fab_evt_t;
   fab_evt_t fab_log[$];
 
@@ -253,22 +253,22 @@ package jl2_tb_pkg;
   // Home commands from tests
   // ==========================================================================
   typedef enum int {
-    HCMD_PROBE,     // send a snoop outside the directory protocol and wait for its answer
-    HCMD_RSP,       // send a raw UpgradeGrant or WbAck
-    HCMD_DAT,       // send a raw grant data beat
-    HCMD_CREDIT     // send one extra credit on a cache's outbound link (0 req, 1 rsp, 2 dat)
+    HCMD_PROBE,  // send a snoop outside the directory protocol and wait for its answer
+    HCMD_RSP,    // send a raw UpgradeGrant or WbAck
+    HCMD_DAT,    // send a raw grant data beat
+    HCMD_CREDIT  // send one extra credit on a cache's outbound link (0 req, 1 rsp, 2 dat)
   } hcmd_kind_t;
 
   typedef struct {
-    int         ticket;
-    int         kind;         // hcmd_kind_t
-    int         cache;
-    bit         op;
-    line_t      line;
-    int         txn;
-    bit [2:0]   state;
-    bit         beat;
-    beat_t      data;
+    int       ticket;
+    int       kind;    // hcmd_kind_t
+    int       cache;
+    bit       op;
+    line_t    line;
+    int       txn;
+    bit [2:0] state;
+    bit       beat;
+    beat_t    data;
   } hcmd_t;
 
   typedef struct {
@@ -281,14 +281,14 @@ package jl2_tb_pkg;
     longint     rsp_cycle;
   } hcmd_result_t;
 
-  hcmd_t        hcmd_q[$];
+  hcmd_t hcmd_q[$];
   hcmd_result_t hcmd_results[int];
 
   // ==========================================================================
   // Error accounting
   // ==========================================================================
-  int tb_errors;          // testbench and home checks that failed
-  int expect_proto_err;   // nonzero while a test injects fabric protocol errors
+  int tb_errors;  // testbench and home checks that failed
+  int expect_proto_err;  // nonzero while a test injects fabric protocol errors
 
   // ==========================================================================
   // Accessors for the test tasks, which may not touch package state directly
@@ -366,7 +366,7 @@ package jl2_tb_pkg;
     for (int c = 0; c < MAX_CACHES; c++) begin
       foreach (req_q[c][i]) begin
         if (req_q[c][i].keep) begin
-          results[req_q[c][i].ticket].done = 1;
+          results[req_q[c][i].ticket].done   = 1;
           results[req_q[c][i].ticket].status = STATUS_LOST;
         end
         id_busy[c][req_q[c][i].id] = 0;
@@ -395,8 +395,8 @@ package jl2_tb_pkg;
   // ==========================================================================
   // The tests call these through thin wrappers. Class tasks are never inlined,
   // which keeps the generated test program small.
-  event tick;             // every rising clock edge
-  bit   rst_n_now;        // reset input of the caches
+  event tick;  // every rising clock edge
+  bit rst_n_now;  // reset input of the caches
 
   class api;
     static task automatic wait_cycles(int n);

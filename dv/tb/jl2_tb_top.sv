@@ -49,8 +49,7 @@ module jl2_tb_top #(
         reset_request = 0;
         reset_count++;
         rst_n <= 1'b0;
-      end
-      if (left > 0) begin
+      end else if (left > 0) begin
         left--;
         if (left == 0) rst_n <= 1'b1;
       end
@@ -60,35 +59,35 @@ module jl2_tb_top #(
   // ==========================================================================
   // Home side of every link
   // ==========================================================================
-  logic      h_req_valid [NC];
-  req_msg_t  h_req_msg   [NC];
-  logic      h_req_crd   [NC];
-  logic      h_snp_valid [NC];
-  snp_msg_t  h_snp_msg   [NC];
-  logic      h_snp_crd   [NC];
-  logic      h_crsp_valid[NC];
-  crsp_msg_t h_crsp_msg  [NC];
-  logic      h_crsp_crd  [NC];
-  logic      h_hrsp_valid[NC];
-  hrsp_msg_t h_hrsp_msg  [NC];
-  logic      h_hrsp_crd  [NC];
-  logic      h_cdat_valid[NC];
-  cdat_msg_t h_cdat_msg  [NC];
-  logic      h_cdat_crd  [NC];
-  logic      h_hdat_valid[NC];
-  hdat_msg_t h_hdat_msg  [NC];
-  logic      h_hdat_crd  [NC];
+  logic             h_req_valid [NC];
+  req_msg_t         h_req_msg   [NC];
+  logic             h_req_crd   [NC];
+  logic             h_snp_valid [NC];
+  snp_msg_t         h_snp_msg   [NC];
+  logic             h_snp_crd   [NC];
+  logic             h_crsp_valid[NC];
+  crsp_msg_t        h_crsp_msg  [NC];
+  logic             h_crsp_crd  [NC];
+  logic             h_hrsp_valid[NC];
+  hrsp_msg_t        h_hrsp_msg  [NC];
+  logic             h_hrsp_crd  [NC];
+  logic             h_cdat_valid[NC];
+  cdat_msg_t        h_cdat_msg  [NC];
+  logic             h_cdat_crd  [NC];
+  logic             h_hdat_valid[NC];
+  hdat_msg_t        h_hdat_msg  [NC];
+  logic             h_hdat_crd  [NC];
 
   // Register ports, driven by the tests
-  logic        apb_psel   [NC];
-  logic        apb_penable[NC];
-  logic        apb_pwrite [NC];
-  logic [11:0] apb_paddr  [NC];
-  logic [31:0] apb_pwdata [NC];
-  logic [31:0] apb_prdata [NC];
-  logic        apb_pready [NC];
-  logic        apb_pslverr[NC];
-  logic        irq        [NC];
+  logic             apb_psel    [NC];
+  logic             apb_penable [NC];
+  logic             apb_pwrite  [NC];
+  logic      [11:0] apb_paddr   [NC];
+  logic      [31:0] apb_pwdata  [NC];
+  logic      [31:0] apb_prdata  [NC];
+  logic             apb_pready  [NC];
+  logic             apb_pslverr [NC];
+  logic             irq         [NC];
 
   // ==========================================================================
   // Caches

@@ -8,32 +8,38 @@ out=$build/test
 mkdir -p "$out"
 rm -f "$out"/*.log "$out"/*.result
 
-# Jobs: config, test, seed
 lists="dv/tb/tests.list"
 [ -f dv/ref/tests.list ] && lists="$lists dv/ref/tests.list"
-jobs=$(sed -e 's/#.*//' $lists | awk 'NF >= 3 {for (i = 3; i <= NF; i++) print $1, $2, $i}')
+# Jobs: config, test, seed and plusargs; a word starting with + on a list
+# line is a plusarg of that line's runs, and the test is named with it
+jobs=$(sed -e 's/#.*//' $lists | awk 'NF >= 3 {
+  args = ""; name = $2
+  for (i = 3; i <= NF; i++) if ($i ~ /^\+/) { args = args " " $i; name = name $i }
+  for (i = 3; i <= NF; i++) if ($i !~ /^\+/) print $1, name, $i, args }')
 
 run_one() {
-  local cfg=$1 test=$2 seed=$3 out=$4 build=$5
-  local log=$out/$cfg.$test.$seed.log
+  local out=$1 build=$2 cfg=$3 name=$4 seed=$5
+  shift 5
+  local test=${name%%+*}
+  local log=$out/$cfg.$name.$seed.log
   timeout 600 "$build/tb/$cfg/Vjl2_tb_top" +TEST="$test" +SEED="$seed" \
-    +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1
+    +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "^PASS $test\$" "$log"; then
-    echo "PASS" > "$out/$cfg.$test.$seed.result"
+    echo "PASS" > "$out/$cfg.$name.$seed.result"
   else
-    echo "FAIL" > "$out/$cfg.$test.$seed.result"
+    echo "FAIL" > "$out/$cfg.$name.$seed.result"
   fi
 }
 export -f run_one
-echo "$jobs" | xargs -P "$(nproc)" -L 1 bash -c 'run_one "$0" "$1" "$2" '"$out $build"
+echo "$jobs" | xargs -P "$(nproc)" -L 1 bash -c 'run_one "$@"' run_one "$out" "$build"
 
 # Summary, with the known failures that do not fail the target
 known=dv/tests/known_failures.txt
 pass=0
 fail=0
 known_fail=0
-while read -r cfg test seed; do
+while read -r cfg test seed args; do
   [ -z "$cfg" ] && continue
   res=$(cat "$out/$cfg.$test.$seed.result" 2>/dev/null || echo FAIL)
   if [ "$res" = PASS ]; then

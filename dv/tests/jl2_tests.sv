@@ -31,6 +31,7 @@ module jl2_tests #(
 
   string test_name;
   int    seed;
+  int    stress;
 
   // ==========================================================================
   // Checks
@@ -114,7 +115,7 @@ module jl2_tests #(
                       output bit [2:0] status);
     core_result_t r;
     api::request(c, `JL2_OP_LOAD, addr, line64 ? `JL2_SIZE_64 : `JL2_SIZE_32, '0, '0, '0, r);
-    data = r.data;
+    data   = r.data;
     status = r.status;
   endtask
 
@@ -230,7 +231,7 @@ module jl2_tests #(
       waits++;
     end while (!apb_pready[c] && waits < 64);
     check(apb_pready[c], $sformatf("cache %0d APB transfer at 0x%0h never ready", c, addr));
-    rdata = apb_prdata[c];
+    rdata  = apb_prdata[c];
     slverr = apb_pslverr[c];
     apb_psel[c]    <= 1'b0;
     apb_penable[c] <= 1'b0;
@@ -293,8 +294,8 @@ module jl2_tests #(
     api::home_request(cmd, res);
   endtask
 
-  task automatic home_send_dat(input int c, input int txn, input line_t line,
-                               input bit [2:0] state, input bit beat, input beat_t data);
+  task automatic home_send_dat(input int c, input int txn, input line_t line, input bit [2:0] state,
+                               input bit beat, input beat_t data);
     hcmd_t cmd;
     hcmd_result_t res;
     cmd = '{default: 0};
@@ -324,9 +325,9 @@ module jl2_tests #(
     int n;
     n = 0;
     foreach (fab_log[i])
-      if (fab_log[i].cyc >= since && fab_log[i].cache == c && fab_log[i].chan == ch &&
+    if (fab_log[i].cyc >= since && fab_log[i].cache == c && fab_log[i].chan == ch &&
           (op < 0 || fab_log[i].op == op) && fab_log[i].line == line)
-        n++;
+      n++;
     return n;
   endfunction
 
@@ -347,7 +348,7 @@ module jl2_tests #(
   bit test_found;
   bit test_done;
 
-`define JL2_TEST(name) \
+  `define JL2_TEST(name) \
   initial begin : run_``name \
     wait (test_start); \
     if (test_name == `"name`") begin \
@@ -369,9 +370,10 @@ module jl2_tests #(
     bit found;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if ($value$plusargs("STRESS=%d", stress)) cfg_stress(stress);
     void'($urandom(seed));
-    $display("TEST %s seed %0d caches %0d capacity %0d ways %0d mshrs %0d iq %0d", test_name,
-             seed, NCACHES, CAPACITY, WAYS, MSHRS, IQ_DEPTH);
+    $display("TEST %s seed %0d caches %0d capacity %0d ways %0d mshrs %0d iq %0d", test_name, seed,
+             NCACHES, CAPACITY, WAYS, MSHRS, IQ_DEPTH);
     for (int c = 0; c < MAX_CACHES; c++) begin
       apb_psel[c]    <= 1'b0;
       apb_penable[c] <= 1'b0;
@@ -385,7 +387,7 @@ module jl2_tests #(
     wait_cycles(1);
     if (test_found) wait (test_done);
 `ifndef JL2_NO_SYSTEM_TESTS
-    else run_system_test(test_name, found);
+    if (!test_found) run_system_test(test_name, found);
 `endif
     if (!test_found && !found) tb_error($sformatf("no test named '%s'", test_name));
     wait_quiet();
@@ -401,7 +403,7 @@ module jl2_tests #(
     if (cycle > longint'(cfg.timeout_cycles)) begin
       $display("[%0d] TB ERROR: watchdog after %0d cycles", cycle, cfg.timeout_cycles);
       for (int c = 0; c < NCACHES; c++)
-        $display("  cache %0d: %0d requests open, %0d queued", c, in_flight[c], req_q[c].size());
+      $display("  cache %0d: %0d requests open, %0d queued", c, in_flight[c], req_q[c].size());
       $display("  home: %0d items open", home_open);
       $display("FAIL %s (watchdog)", test_name);
       $finish;

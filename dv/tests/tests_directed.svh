@@ -58,10 +58,10 @@ function automatic bit [2:0] grant_state(int c, line_t line, longint since = 0);
   bit [2:0] s;
   s = `JL2_ST_I;
   foreach (fab_log[i])
-    if (fab_log[i].cyc >= since && fab_log[i].cache == c && fab_log[i].line == line &&
+  if (fab_log[i].cyc >= since && fab_log[i].cache == c && fab_log[i].line == line &&
         (fab_log[i].chan == CH_HDAT ||
          (fab_log[i].chan == CH_HRSP && fab_log[i].op == int'(`JL2_SRSP_UPGGRANT))))
-      s = fab_log[i].state;
+    s = fab_log[i].state;
   return s;
 endfunction
 
@@ -69,10 +69,10 @@ function automatic int count_retain(int c, line_t line, bit retain, longint sinc
   int n;
   n = 0;
   foreach (fab_log[i])
-    if (fab_log[i].cyc >= since && fab_log[i].cache == c && fab_log[i].chan == CH_REQ &&
+  if (fab_log[i].cyc >= since && fab_log[i].cache == c && fab_log[i].chan == CH_REQ &&
         fab_log[i].op == int'(`JL2_REQ_WB) && fab_log[i].line == line &&
         fab_log[i].flag == retain)
-      n++;
+    n++;
   return n;
 endfunction
 
@@ -129,13 +129,13 @@ task automatic t_load_miss();
   // 32-byte load, both beats
   load(0, addr_of(l0, 0), 0, d, st);
   expect_ok(st, "load 32 beat 0");
-  check(d[255:0] == mem_read(l0)[255:0], "load 32 beat 0 data");
+  check(d[255:0] == mem_read(l0) [255:0], "load 32 beat 0 data");
   check_eq(count_msgs(0, CH_REQ, `JL2_REQ_RS, l0, t0), 1, "ReadShared for a load miss");
   check_eq(grant_state(0, l0, t0), `JL2_ST_E, "grant to a lone reader");
 
   load(0, addr_of(l2, 1), 0, d, st);
   expect_ok(st, "load 32 beat 1");
-  check(d[511:256] == mem_read(l2)[511:256], "load 32 beat 1 data");
+  check(d[511:256] == mem_read(l2) [511:256], "load 32 beat 1 data");
 
   // 64-byte load starting at beat 1
   load(0, addr_of(l1, 1), 1, d, st);
@@ -158,10 +158,14 @@ task automatic t_load_hit();
     wait_ticket(t, r);
     expect_ok(r.status, "load hit");
     if (k >= 2) check_line(r.data, mem_read(l), "64-byte load hit");
-    else check(beat_of(r.data, addr_of(l, k)) == beat_of(mem_read(l), addr_of(l, k)), "load hit data");
-    check(r.first_cycle - r.accept_cycle <= 5,
-          $sformatf("load hit %0d: first beat %0d cycles after acceptance (accepted at %0d)", k,
-                    r.first_cycle - r.accept_cycle, r.accept_cycle));
+    else
+      check(beat_of(r.data, addr_of(l, k)) == beat_of(mem_read(l), addr_of(l, k)), "load hit data");
+    check(cfg.rsp_stall_pct > 0 || r.first_cycle - r.accept_cycle <= 5, $sformatf(
+          "load hit %0d: first beat %0d cycles after acceptance (accepted at %0d)",
+          k,
+          r.first_cycle - r.accept_cycle,
+          r.accept_cycle
+          ));
   end
   check_eq(count_reqs(0, l, t0), 0, "fabric requests for load hits");
 
@@ -187,12 +191,12 @@ task automatic t_store_hit();
   beat_t b;
   bit [2:0] st;
   longint t0;
-  l = line_at(9, 11);
+  l   = line_at(9, 11);
   exp = mem_read(l);
   load_check(0, l, exp, "load before store");
   t0 = cycle;
 
-  b = rand_beat();
+  b  = rand_beat();
   store(0, addr_of(l, 0), b, ALL_BYTES, st);
   expect_ok(st, "store hit");
   exp = put_beat(exp, 0, b);
@@ -213,10 +217,10 @@ task automatic t_store_miss();
   beat_t b;
   bit [2:0] st;
   longint t0;
-  l = line_at(12, 13);
+  l   = line_at(12, 13);
   exp = mem_read(l);
-  t0 = cycle;
-  b = rand_beat();
+  t0  = cycle;
+  b   = rand_beat();
   store(0, addr_of(l, 1), b, ALL_BYTES, st);
   expect_ok(st, "store miss");
   exp = put_beat(exp, 1, b);
@@ -233,7 +237,7 @@ task automatic t_partial_store();
   bit [2:0] st;
   int ts[16];
   core_result_t r;
-  l = line_at(14, 17);
+  l   = line_at(14, 17);
   exp = mem_read(l);
 
   // Blocking partial stores, miss then hits
@@ -284,14 +288,14 @@ task automatic t_evict_clean();
   int evc, wb;
   line_t victim;
   set = 21;
-  t0 = cycle;
+  t0  = cycle;
   for (int k = 0; k <= WAYS; k++) begin
     l.push_back(line_at(k + 1, set));
     load_check(0, l[k], mem_read(l[k]), "fill load");
   end
   wait_quiet();
   evc = 0;
-  wb = 0;
+  wb  = 0;
   foreach (l[k]) begin
     int n;
     n = count_msgs(0, CH_REQ, `JL2_REQ_EVC, l[k], t0);
@@ -318,7 +322,7 @@ task automatic t_evict_dirty();
   line_t victim;
   int vk;
   set = 22;
-  t0 = cycle;
+  t0  = cycle;
   for (int k = 0; k <= WAYS; k++) begin
     line_data_t d;
     l.push_back(line_at(k + 1, set));
@@ -327,9 +331,9 @@ task automatic t_evict_dirty();
     store_line(0, l[k], d);
   end
   wait_quiet();
-  wb = 0;
+  wb  = 0;
   evc = 0;
-  vk = -1;
+  vk  = -1;
   foreach (l[k]) begin
     int n;
     n = count_msgs(0, CH_REQ, `JL2_REQ_WB, l[k], t0);
@@ -390,10 +394,13 @@ task automatic t_snp_s_inv_queued();
   probe(0, `JL2_SNP_INV, l, p);
   check_eq(p.state, `JL2_ST_I, "SnpInv of an S line");
   check(!p.data, "SnpInv of an S line gave data");
+  check(IQ_DEPTH > 0 || count_inv(0, l, t0) == 1, "line-loss notice before SnpResp with no queue");
 
   // The queued entry is applied and the L1 told
   waited = 0;
-  while (count_inv(0, l, t0) == 0 && waited < `JL2_IQ_AGE_LIMIT + 200) begin
+  while (count_inv(
+      0, l, t0
+  ) == 0 && waited < `JL2_IQ_AGE_LIMIT + 200) begin
     @(posedge clk);
     waited++;
   end
@@ -468,7 +475,7 @@ task automatic t_snp_e();
 
   // A store to the shared line needs an Upgrade
   t0 = cycle;
-  b = rand_beat();
+  b  = rand_beat();
   store(0, addr_of(l, 0), b, ALL_BYTES, st);
   expect_ok(st, "store to S");
   check_eq(count_msgs(0, CH_REQ, `JL2_REQ_UPG, l, t0), 1, "Upgrade for a store to S");
@@ -517,7 +524,7 @@ task automatic t_snp_m_o();
 
   // Store to O: Upgrade granted M
   t0 = cycle;
-  b = rand_beat();
+  b  = rand_beat();
   store(0, addr_of(l, 1), b, ALL_BYTES, st);
   expect_ok(st, "store to O");
   d = put_beat(d, 1, b);
@@ -559,7 +566,9 @@ task automatic t_snp_victim();
 
   // Touch other lines of the set until the dirty line leaves
   k = 2;
-  while (count_msgs(0, CH_REQ, `JL2_REQ_WB, l, t0) == 0 && k < 4 * WAYS + 4) begin
+  while (count_msgs(
+      0, CH_REQ, `JL2_REQ_WB, l, t0
+  ) == 0 && k < 4 * WAYS + 4) begin
     other = line_at(k, 80);
     load_check(0, other, mem_read(other), "set filler");
     k++;
@@ -601,15 +610,15 @@ task automatic t_iq_store();
   longint t0;
   l = line_at(90, 91);
   make_shared(0, l);
+  t0 = cycle;
   probe(0, `JL2_SNP_INV, l, p);
   check_eq(p.state, `JL2_ST_I, "SnpInv of the S line");
-  t0 = cycle;
-  b = rand_beat();
+  b  = rand_beat();
   store(0, addr_of(l, 0), b, 32'h00FF_FF00, st);
   expect_ok(st, "store to a queued line");
   check_eq(count_msgs(0, CH_REQ, `JL2_REQ_UPG, l, t0), 0, "Upgrade for a queued line");
   check_eq(count_msgs(0, CH_REQ, `JL2_REQ_RU, l, t0), 1, "ReadUnique for a queued line");
-  check(count_inv(0, l, t0 - 2) >= 1, "line-loss notice of the queued line");
+  check(count_inv(0, l, t0) == 1, "line-loss notice of the queued line");
   d = mem_read(l);
   d = put_beat(d, 0, merge(d[255:0], b, 32'h00FF_FF00));
   load_check(0, l, d, "load after the store");
@@ -687,7 +696,7 @@ task automatic t_clean();
   check_eq(count_reqs(0, l, t0), 0, "requests for CLEAN of E");
 
   // I: gains E first
-  l = line_at(113, 111);
+  l  = line_at(113, 111);
   t0 = cycle;
   clean(0, addr_of(l, 0), st);
   expect_ok(st, "clean of I");
@@ -739,7 +748,7 @@ task automatic t_inval();
   check_eq(count_msgs(0, CH_REQ, `JL2_REQ_RS, l, t0), 1, "load after INVAL of E misses");
 
   // I: gains E, then leaves
-  l = line_at(123, 121);
+  l  = line_at(123, 121);
   t0 = cycle;
   inval(0, addr_of(l, 0), st);
   expect_ok(st, "inval of I");
@@ -754,14 +763,14 @@ task automatic t_prefetch_w();
   bit [2:0] st;
   beat_t b;
   longint t0;
-  l = line_at(130, 131);
+  l  = line_at(130, 131);
   t0 = cycle;
   prefetch_w(0, addr_of(l, 0), st);
   expect_ok(st, "prefetch_w");
   wait_quiet();
   check_eq(count_msgs(0, CH_REQ, `JL2_REQ_RU, l, t0), 1, "ReadUnique for PREFETCH_W");
   t0 = cycle;
-  b = rand_beat();
+  b  = rand_beat();
   store(0, addr_of(l, 0), b, ALL_BYTES, st);
   expect_ok(st, "store after prefetch_w");
   check_eq(count_reqs(0, l, t0), 0, "requests for a store after PREFETCH_W");
@@ -780,7 +789,7 @@ task automatic t_amo();
   addr_t a;
   for (int dword = 0; dword < 2; dword++) begin
     for (int f = 0; f <= 8; f++) begin
-      l = line_at(140 + f, 141 + dword);
+      l   = line_at(140 + f, 141 + dword);
       exp = mem_read(l);
       for (int k = 0; k < 3; k++) begin
         int off;
@@ -812,7 +821,7 @@ task automatic t_lr_sc();
   longint t0;
 
   // LR then SC succeeds
-  l = line_at(150, 151);
+  l   = line_at(150, 151);
   exp = mem_read(l);
   lr(0, addr_of(l, 1) + 8, 1, v, st);
   expect_ok(st, "lr.d");
@@ -828,7 +837,7 @@ task automatic t_lr_sc();
   load_check(0, l, exp, "line after the failed sc.d");
 
   // SC with no reservation on an absent line sends nothing
-  l = line_at(152, 151);
+  l  = line_at(152, 151);
   t0 = cycle;
   sc(0, addr_of(l, 0) + 4, 0, 64'h55, st);
   check_eq(st, `JL2_RSP_SC_FAIL, "sc.w with no reservation");
@@ -836,7 +845,7 @@ task automatic t_lr_sc();
   check_eq(count_reqs(0, l, t0), 0, "requests for a failing SC");
 
   // A snoop breaks the reservation
-  l = line_at(153, 151);
+  l   = line_at(153, 151);
   exp = mem_read(l);
   lr(0, addr_of(l, 0) + 4, 0, v, st);
   expect_ok(st, "lr.w");
@@ -856,7 +865,7 @@ task automatic t_decode_err();
   int t;
   core_result_t r;
   longint t0;
-  l = line_at(160, 161);
+  l  = line_at(160, 161);
   t0 = cycle;
 
   // Unknown ops
@@ -915,7 +924,7 @@ task automatic t_apb_regs();
   check_eq(v, `JL2_ID_VALUE, "ID");
   check(!err, "PSLVERR on ID");
   cfg0 = 32'($clog2(CAPACITY)) | (32'(WAYS) << 5) | (32'(MSHRS) << 10) | (32'(IQ_DEPTH) << 16) |
-         (32'(VICTIMS) << 20) | (32'(SNOOP_DEPTH) << 24);
+      (32'(VICTIMS) << 20) | (32'(SNOOP_DEPTH) << 24);
   apb_read(0, `JL2_REG_CONFIG, v, err);
   check_eq(v, cfg0, "CONFIG");
   cfg1 = 32'(PADDR_WIDTH);
@@ -1058,13 +1067,14 @@ task automatic t_reset_mid();
     for (int k = 0; k < n; k++) begin
       int t;
       line_t l;
-      l = lines[$urandom % 16];
+      l = lines[$urandom%16];
       case ($urandom % 6)
         0, 1: issue(0, `JL2_OP_LOAD, addr_of(l, $urandom % 2), `JL2_SIZE_64, '0, '0, '0, 0, t);
-        2, 3: issue(0, `JL2_OP_STORE, addr_of(l, $urandom % 2), `JL2_SIZE_32, rand_beat(),
-                    $urandom, '0, 0, t);
-        4: issue(0, `JL2_OP_AMO, addr_of(l, 0) + 8, `JL2_SIZE_8, rand_beat(), '0, `JL2_AMO_ADD, 0,
-                 t);
+        2, 3:
+        issue(0, `JL2_OP_STORE, addr_of(l, $urandom % 2), `JL2_SIZE_32, rand_beat(), $urandom, '0,
+              0, t);
+        4:
+        issue(0, `JL2_OP_AMO, addr_of(l, 0) + 8, `JL2_SIZE_8, rand_beat(), '0, `JL2_AMO_ADD, 0, t);
         default: issue(0, `JL2_OP_CLEAN, addr_of(l, 0), `JL2_SIZE_64, '0, '0, '0, 0, t);
       endcase
     end

@@ -464,6 +464,8 @@ task automatic sys_fence_mp(bit fences, int iters);
   sys_need_caches(2, "fence_mp", ok);
   if (!ok) return;
   cfg.timeout_cycles = 8_000_000;
+  cfg.home_random = 0;
+  cfg.home_latency = 8;
   la = line_at(11, 5);
   lb = line_at(12, 9);
   busy_line = line_at(13, 17);
