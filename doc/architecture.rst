@@ -510,17 +510,17 @@ a+1    ReadShared on ``m_req``
 a+81   First data beat
 a+82   Second data beat
 a+83   Install op granted at P0
-a+85   Install at P2 wakes the oldest request parked for a free MSHR
-a+86   Install at P3: fill written, primary answered, the woken request at
-       P0
-a+88   CompAck sent, MSHR retired, the woken request at P2 sees it free
-a+89   The woken request allocates at P3
+a+84   Install at P1 wakes the oldest request parked for a free MSHR
+a+85   Install at P2 (fill read), the woken request at P0
+a+86   Install at P3: fill written, primary answered, CompAck sent
+a+87   MSHR retires, the woken request at P2 sees it free
+a+88   The woken request allocates at P3
 ====== ======================================================================
 
-The loop is 89 cycles, 16 × 64 / 89 = 11.5 bytes per cycle. A retire later
-than *a* + 88 makes the woken request park again, and it is then reissued
-from the free vector, which brings the loop to at most 93 cycles (11.0 bytes
-per cycle).
+The loop is 88 cycles, 16 × 64 / 88 = 11.6 bytes per cycle. If the woken
+request finds no free MSHR at P2, because the install had targets, it parks
+again and is reissued from the free vector, which costs 4 cycles (92 cycles,
+11.1 bytes per cycle).
 
 12.4 Snoop bound
 ----------------

@@ -786,7 +786,8 @@ discards all lines, dirty ones included, all MSHR, victim, snoop and
 invalidation-queue entries, the LR reservation, the credit counters and the
 error registers. Because dirty lines are lost and the home's directory still
 lists the cache, the testbench resets all caches and the home together. A
-cache reset alone answers later snoops with SnpResp I.
+cache reset alone answers later snoops with SnpResp I and drops answers to
+transactions it no longer has as protocol errors (RSP_NOMATCH, DAT_NOMATCH).
 
 In the first cycle after ``rst_n`` rises the cache begins to count outbound
 credits, the APB port works normally, and a walk writes all sets of both tag

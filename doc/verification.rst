@@ -16,7 +16,7 @@ specification disagree, the specification decides which is fixed. Expected
 values come from the reference model and the home memory, never from the
 design. Invariants inside the units are checked by SystemVerilog checkers
 bound to the RTL modules and run in Verilator with the tests. The protocol
-is also checked as a Murphi model.
+and the request pipeline are also checked as Murphi models.
 
 This plan lists what exists in ``dv/``, ``model/`` and the Makefile.
 Anything planned is marked as not yet written. No result is recorded here
@@ -130,10 +130,12 @@ victim buffer of one cache. A queued line counts as I.
 ===============
 
 The protocol model (``model/jl2_protocol.m``) holds three caches, two
-addresses and the home, with credited links (two request credits, one
-response and one data credit), an invalidation queue of one entry, victims,
-CLEAN and the in-transit windows. It checks these invariants, and rumur
-checks for deadlock:
+addresses and the home. Each cache has an ordered request link of two
+credits and, per line, its state, a queued invalidation with its fence
+mark, an MSHR, a victim entry and a snoop in progress. The home keeps the
+directory and one open transaction per line. Data is one flag per copy,
+true while the copy holds the last write. The model checks these
+invariants, and rumur checks for deadlock:
 
 - single owner,
 - S never beside E or M,
@@ -141,8 +143,20 @@ checks for deadlock:
 - dirty data held once,
 - memory current when no cache holds dirty data.
 
-A model of the request pipeline is not yet written, and neither is the
-``make model`` target that runs the models.
+The pipeline model (``model/jl2_pipeline.m``) runs the request pipeline of
+one cache cycle by cycle, with two lines, one set of two ways, two MSHRs,
+two replay slots and one queue entry, and with the core and the home as
+its environment. It asserts that no op at P3 acts on stale tags, checks the
+invariants above and the following ones, and checks that the pipeline
+drains:
+
+- the two tag copies agree,
+- a line is in exactly one place, the tags or the victim buffer,
+- a queued line is in S in the tags,
+- one miss per line.
+
+The ``make model`` target that runs the models with rumur is not yet
+written.
 
 6 Checkers
 ==========
@@ -158,6 +172,21 @@ jl2_top_chk        jl2_top        Valid/ready stability, known values on valid o
                                   ownership seen at the ports, the retire bound (48 cycles
                                   from the last fill beat to CompAck, stalls excluded) and a
                                   watchdog on every request, transaction and snoop
+jl2_core_if_chk    jl2_core_if    Ready low in reset, in the walk and behind a FENCE, the
+                                  input queue bound, no FENCE or ERROR passed to the
+                                  pipeline, response slots reserved before use, responses
+                                  held while stalled, the two beats of a 64-byte LOAD
+                                  together, the fence mark after the earlier responses
+jl2_req_pipe_chk   jl2_req_pipe   P0 arbitration, no stall after P0, resources taken at P3
+                                  free, response beats reserved at P0, the LR reservation
+jl2_replay_q_chk   jl2_replay_q   Handshakes, every slot granted at P0 back at P3, age
+                                  order, line matching
+jl2_data_ctrl_chk  jl2_data_ctrl  No lost push, wb_hold level, one entry per key, bounded
+                                  drain time
+jl2_tag_array_chk  jl2_tag_array  The reset walk in order and once, no pipeline write or
+                                  snoop read before it ends
+jl2_regs_chk       jl2_regs       PREADY low in reset, PSLVERR only on an access, irq, first
+                                  error captured
 jl2_fabric_if_chk  jl2_fabric_if  Credit use, one candidate per link and cycle, SnpResp
                                   before CompAck, snoop data before Writeback data, no
                                   request, CompAck or Writeback data for a queued line, src,
@@ -198,7 +227,7 @@ Test             Shows                                          Build (seeds)
 load_miss        ReadShared per miss, E granted to a lone       one (1 2)
                  reader, 32-byte loads of either beat and
                  64-byte loads with the addressed beat first
-load_hit         First beat within 5 cycles of acceptance, no   one (1 2)
+load_hit         First beat within 5 cycles of acceptance, no   one (1 2), large (1)
                  fabric message, back-to-back hits
 store_hit        Stores to E and M lines, no fabric message     one (1 2)
 store_miss       ReadUnique on a store miss and the stored data one (1 2)
@@ -208,22 +237,22 @@ evict_dirty      Writeback, WbAck and the data pull for O and M one (1 2), small
                  victims                                        large (1)
 snp_not_present  SnpResp I for a line not held                  one (1)
 snp_s_shared     SnpShared on S answered S at once              one (1)
-snp_s_inv_queued SnpInv on S answered at once and applied       one (1 2)
+snp_s_inv_queued SnpInv on S answered at once and applied       one (1 2), small (1)
                  later, with a notice
 snp_s_inv_full   SnpInv floods beyond the queue depth with hits one (1 2), small (1)
                  streaming
 snp_e            SnpShared and SnpInv on E, without data        one (1)
-snp_m_o          Snoops on M and O lines through the pipeline,  one (1 2)
+snp_m_o          Snoops on M and O lines through the pipeline,  one (1 2), large (1)
                  with dirty data
-snp_victim       A dirty line in the victim buffer answers      one (1)
+snp_victim       A dirty line in the victim buffer answers      one (1), small (1)
                  snoops
-iq_store         A store to a queued line waits for the apply   one (1 2)
+iq_store         A store to a queued line waits for the apply   one (1 2), small (1)
                  and sends ReadUnique
-fence            FENCE waits for earlier requests, holds later  one (1 2)
+fence            FENCE waits for earlier requests, holds later  one (1 2), small (1)
                  ones, and applies queued invalidations
-clean            CLEAN of E and M lines, Writeback with retain, one (1 2)
+clean            CLEAN of E and M lines, Writeback with retain, one (1 2), small (1)
                  the line kept in E
-inval            INVAL of E and M lines, the line ends I        one (1 2)
+inval            INVAL of E and M lines, the line ends I        one (1 2), small (1)
                  everywhere
 prefetch_w       PREFETCH_W gains E or M without data           one (1)
 amo              The nine AMO functions in .W and .D forms      one (1 2), small (1)
@@ -298,7 +327,23 @@ formal properties are not yet written.
 8 Cover points
 ==============
 
-The cover points are not yet written.
+The cover points below exist as ``cover property`` statements in the bound
+checkers. Coverage is not yet collected, and the cover points of the
+protocol cases (each row of the snoop lookup, each case of requests that
+meet, each error type, each reset case) are not yet written.
+
+================== ================== ======================================================
+Cover point        Checker            Event
+================== ================== ======================================================
+c_fence            jl2_core_if_chk    A FENCE marks the invalidation queue
+c_full             jl2_core_if_chk    Every response slot reserved or used
+c_hold             jl2_data_ctrl_chk  The write buffer raises wb_hold
+c_coalesce         jl2_data_ctrl_chk  A push coalesces into an entry
+c_install_blocks   jl2_data_ctrl_chk  An install writes while the write buffer holds data
+c_hold_push        jl2_req_pipe_chk   A push arrives while wb_hold is high
+c_install_write    jl2_req_pipe_chk   An install writes the banks
+c_irq              jl2_regs_chk       irq is raised
+================== ================== ======================================================
 
 9 Running
 =========

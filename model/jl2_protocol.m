@@ -62,6 +62,7 @@ type
 
     mshr   : MshrPhase;
     kind   : MshrKind;
+    store  : boolean;
 
     victim : VicPhase;
     vstate : State;
@@ -204,6 +205,7 @@ procedure ClearMshr(c : Cache; a : Addr);
 begin
   cache[c].line[a].mshr := MshrIdle;
   undefine cache[c].line[a].kind;
+  undefine cache[c].line[a].store;
 end;
 
 procedure ClearVictim(c : Cache; a : Addr);
@@ -294,11 +296,12 @@ begin
       error "unique request granted S";
     end;
     Install(c, a, s, v);
-    if ln.kind != MissShared then
+    if ln.store then
       PerformStore(c, a);
     end;
     ln.mshr := MshrAck;
     undefine ln.kind;
+    undefine ln.store;
   endalias;
 end;
 
@@ -313,9 +316,12 @@ begin
     end;
     assert Exclusive(s) "UpgradeGrant carries E or M";
     Install(c, a, s, ln.value);
-    PerformStore(c, a);
+    if ln.store then
+      PerformStore(c, a);
+    end;
     ln.mshr := MshrAck;
     undefine ln.kind;
+    undefine ln.store;
   endalias;
 end;
 
@@ -576,6 +582,7 @@ ruleset c : Cache; a : Addr do
   begin
     ln.mshr := MshrPosted;
     ln.kind := MissShared;
+    ln.store := false;
   end;
 
   rule "store hit"
@@ -585,21 +592,27 @@ ruleset c : Cache; a : Addr do
     PerformStore(c, a);
   end;
 
-  -- a queued S line is readable but not writable, so it upgrades too
-  rule "store upgrade"
-    !cache[c].fence & CanOpen() & LineFree(c, a) & (ln.state = S | ln.state = O)
-  ==>
-  begin
-    ln.mshr := MshrPosted;
-    ln.kind := MissUpgrade;
-  end;
+  -- Stores, and PREFETCH_W with the permission step of CLEAN and INVAL,
+  -- which gain E or M without writing. A queued S line is readable but not
+  -- writable, so it upgrades too.
+  ruleset write : boolean do
+    rule "upgrade"
+      !cache[c].fence & CanOpen() & LineFree(c, a) & (ln.state = S | ln.state = O)
+    ==>
+    begin
+      ln.mshr := MshrPosted;
+      ln.kind := MissUpgrade;
+      ln.store := write;
+    end;
 
-  rule "store miss"
-    !cache[c].fence & CanOpen() & LineFree(c, a) & ln.state = I
-  ==>
-  begin
-    ln.mshr := MshrPosted;
-    ln.kind := MissUnique;
+    rule "write miss"
+      !cache[c].fence & CanOpen() & LineFree(c, a) & ln.state = I
+    ==>
+    begin
+      ln.mshr := MshrPosted;
+      ln.kind := MissUnique;
+      ln.store := write;
+    end;
   end;
 
   -- eviction, and INVAL once it holds E or M
@@ -629,15 +642,17 @@ ruleset c : Cache; a : Addr do
   begin
     ln.mshr := MshrPosted;
     ln.kind := MissClean;
+    ln.store := false;
   end;
 
   endalias;
 end;
 
 ruleset c : Cache do
-  -- every earlier request has responded
+  -- every earlier request has responded. A fence with an empty queue
+  -- completes at once and is left out.
   rule "fence mark"
-    !cache[c].fence
+    !cache[c].fence & QueuedCount(c) > 0
     & forall a : Addr do
         cache[c].line[a].mshr = MshrIdle | cache[c].line[a].mshr = MshrAck
       endforall
@@ -735,8 +750,10 @@ ruleset c : Cache; a : Addr do
         if op = SnpShared then
           ans.state := S;
         elsif QueuedCount(c) < IQ_DEPTH then
-          -- early acknowledge, the line stays readable
+          -- early acknowledge, the line stays readable. Its old data is
+          -- never checked again, so the model drops it.
           ln.queued := true;
+          undefine ln.value;
         else
           LineToInvalid(c, a);
           LineLost(c, a);
