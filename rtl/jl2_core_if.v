@@ -96,8 +96,7 @@ module jl2_core_if #(
   localparam [KIND_W-1:0] KIND_ERROR = 2'd1;
   localparam [KIND_W-1:0] KIND_FENCE = 2'd2;
   localparam FIELDS_W = `JL2_OP_W + ID_W + PADDR_WIDTH + `JL2_SIZE_W + BEAT_W + STRB_W + `JL2_AMO_W;
-  localparam REQ_W = KIND_W + `JL2_OP_W + ID_W + PADDR_WIDTH + `JL2_SIZE_W + BEAT_W + STRB_W +
-      `JL2_AMO_W;
+  localparam REQ_W = KIND_W + FIELDS_W;
 
   // Fence sequence
   localparam FENCE_W = 3;

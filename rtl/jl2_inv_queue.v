@@ -52,9 +52,9 @@ module jl2_inv_queue #(
   // --------------------------------------------------------------------------
   // Entry state
   // --------------------------------------------------------------------------
-  // busy: slot taken. valid: line still queued and visible. An entry dropped
-  // while its apply op is in flight keeps its slot until the done pulse, so
-  // that the late done can never free a reused slot.
+  // An entry is busy while it holds a slot and valid while its line is queued.
+  // An entry dropped while its apply op is in flight keeps its slot until the
+  // done pulse, so a late done never frees a reused slot.
   reg  [       IQD-1:0] busy_reg;
   reg  [       IQD-1:0] busy_next;
   reg  [       IQD-1:0] valid_reg;
@@ -67,7 +67,7 @@ module jl2_inv_queue #(
   reg  [IQD*LINE_W-1:0] line_next;
   reg  [ IQD*AGE_W-1:0] age_reg;
   reg  [ IQD*AGE_W-1:0] age_next;
-  // older_reg[i*IQD+j] set: entry i was pushed before entry j
+  // older_reg[i*IQD+j] is set when entry i was pushed before entry j
   reg  [   IQD*IQD-1:0] older_reg;
   reg  [   IQD*IQD-1:0] older_next;
 

@@ -111,7 +111,7 @@ module jl2_snoop #(
   // --------------------------------------------------------------------------
   // Oldest of a candidate set
   // --------------------------------------------------------------------------
-  // older[i*SD+j] set: entry i arrived before entry j
+  // older[i*SD+j] is set when entry i arrived before entry j
   function [SD-1:0] oldest;
     input [SD-1:0] cand;
     input [SD*SD-1:0] older;

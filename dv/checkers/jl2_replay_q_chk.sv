@@ -7,22 +7,22 @@ module jl2_replay_q_chk #(
     parameter int DEPTH = `JL2_REPLAY_DEPTH,
     parameter int RQ_W  = $clog2(`JL2_REPLAY_DEPTH)
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            rsv_ok,
-    input logic [RQ_W-1:0] rsv_idx,
-    input logic            rsv_take,
-    input logic            iss_valid,
-    input logic [RQ_W-1:0] iss_idx,
-    input logic            iss_token,
-    input logic            iss_grant,
-    input logic            fin_valid,
-    input logic [RQ_W-1:0] fin_idx,
-    input logic            fin_token,
-    input logic [     1:0] slot_reg      [DEPTH],
-    input logic [DEPTH-1:0] older_reg    [DEPTH],
-    input logic [DEPTH-1:0] same_line_reg[DEPTH],
-    input logic            token_busy_reg
+    input logic             clk,
+    input logic             rst_n,
+    input logic             rsv_ok,
+    input logic [ RQ_W-1:0] rsv_idx,
+    input logic             rsv_take,
+    input logic             iss_valid,
+    input logic [ RQ_W-1:0] iss_idx,
+    input logic             iss_token,
+    input logic             iss_grant,
+    input logic             fin_valid,
+    input logic [ RQ_W-1:0] fin_idx,
+    input logic             fin_token,
+    input logic [      1:0] slot_reg      [DEPTH],
+    input logic [DEPTH-1:0] older_reg     [DEPTH],
+    input logic [DEPTH-1:0] same_line_reg [DEPTH],
+    input logic             token_busy_reg
 );
 
   localparam logic [1:0] SLOT_FREE = 2'd0;

@@ -9,45 +9,45 @@ module jl2_req_pipe_chk #(
     parameter int MSHR_W  = 4,
     parameter int VIC_W   = 3
 ) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              sel_inst,
-    input logic              sel_snoop,
-    input logic              sel_rq,
-    input logic              sel_core,
-    input logic              sel_apply,
-    input logic              core_creq_valid,
-    input logic              core_creq_grant,
-    input logic              mshr_inst_valid,
-    input logic              mshr_inst_grant,
-    input logic              snp_op_valid,
-    input logic              snp_op_grant,
-    input logic              iq_apply_valid,
-    input logic              iq_apply_grant,
-    input logic              mshr_inst_done_valid,
-    input logic              snp_done_valid,
-    input logic              snp_done_data,
-    input logic              snp_data_valid,
-    input logic              iq_apply_done_valid,
-    input logic              mshr_alloc_valid,
-    input logic [MSHR_W-1:0] mshr_alloc_idx,
-    input logic [ MSHRS-1:0] mshr_free_vec,
-    input logic              vb_alloc_valid,
-    input logic [ VIC_W-1:0] vb_alloc_idx,
-    input logic [       1:0] vb_alloc_kind,
+    input logic               clk,
+    input logic               rst_n,
+    input logic               sel_inst,
+    input logic               sel_snoop,
+    input logic               sel_rq,
+    input logic               sel_core,
+    input logic               sel_apply,
+    input logic               core_creq_valid,
+    input logic               core_creq_grant,
+    input logic               mshr_inst_valid,
+    input logic               mshr_inst_grant,
+    input logic               snp_op_valid,
+    input logic               snp_op_grant,
+    input logic               iq_apply_valid,
+    input logic               iq_apply_grant,
+    input logic               mshr_inst_done_valid,
+    input logic               snp_done_valid,
+    input logic               snp_done_data,
+    input logic               snp_data_valid,
+    input logic               iq_apply_done_valid,
+    input logic               mshr_alloc_valid,
+    input logic [ MSHR_W-1:0] mshr_alloc_idx,
+    input logic [  MSHRS-1:0] mshr_free_vec,
+    input logic               vb_alloc_valid,
+    input logic [  VIC_W-1:0] vb_alloc_idx,
+    input logic [        1:0] vb_alloc_kind,
     input logic [VICTIMS-1:0] vb_free_vec,
-    input logic              vb_data_valid,
-    input logic [       1:0] core_rsp_reserve,
-    input logic [       1:0] core_rsp_release,
-    input logic              core_rsp_valid,
-    input logic              core_rsp2_valid,
-    input logic              dc_wb_push_valid,
-    input logic              dc_wb_hold,
-    input logic              dc_wr_en_any,
-    input logic              mshr_tgt_park_valid,
-    input logic              mshr_tgt_done_valid,
-    input logic              lr_hold_reg,
-    input logic              lr_valid_reg
+    input logic               vb_data_valid,
+    input logic [        1:0] core_rsp_reserve,
+    input logic [        1:0] core_rsp_release,
+    input logic               core_rsp_valid,
+    input logic               core_rsp2_valid,
+    input logic               dc_wb_push_valid,
+    input logic               dc_wb_hold,
+    input logic               dc_wr_en_any,
+    input logic               mshr_tgt_park_valid,
+    input logic               mshr_tgt_done_valid,
+    input logic               lr_hold_reg,
+    input logic               lr_valid_reg
 );
 
   localparam logic [1:0] VB_RESERVE = 2'd1;
@@ -56,8 +56,9 @@ module jl2_req_pipe_chk #(
   // Arbitration
   // --------------------------------------------------------------------------
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({sel_inst, sel_snoop, sel_rq, sel_core, sel_apply}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {sel_inst, sel_snoop, sel_rq, sel_core, sel_apply}
+  ));
 
   a_core_grant :
   assert property (@(posedge clk) disable iff (!rst_n) core_creq_grant |-> core_creq_valid);
