@@ -26,7 +26,7 @@ PARAMS_formal    := CAPACITY=256 WAYS=2 MSHRS=2
 
 gparams = $(foreach p,$(PARAMS_$(1)),-G$(p))
 
-.PHONY: all lint test elab clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test tb-build elab clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -101,6 +101,13 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	  check -assert; \
 	  scc -select; select -assert-none %" \
 	  || { tail -30 $(BUILD)/elab/$*.log; exit 1; }
+
+# ============================================================================
+# Mutants
+# ============================================================================
+# Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy
+mutants:
+	@dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)

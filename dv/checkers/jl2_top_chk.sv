@@ -366,6 +366,15 @@ module jl2_top_chk #(
       if (m_req_valid) begin
         if (txn_phase[m_req_txn] != TXN_IDLE)
           fail($sformatf("request txn %0d sent while that txn is still open", m_req_txn));
+        for (int t = 0; t < TXNS; t++)
+        if (txn_phase[t] != TXN_IDLE && txn_line[t] == m_req_line && t != int'(m_req_txn))
+          fail($sformatf(
+               "request op %0d txn %0d for line 0x%0h while txn %0d of the line is open",
+               m_req_op,
+               m_req_txn,
+               m_req_line,
+               t
+               ));
         txn_line[m_req_txn]   = m_req_line;
         txn_retain[m_req_txn] = m_req_retain;
         txn_beats[m_req_txn]  = 0;

@@ -3,7 +3,8 @@
 # run.sh : apply each mutant to a copy and run its test
 # ============================================================================
 # These mutants are deliberate test bugs. Each one is applied to a copy of
-# the tree under build/mutants, never to the sources. Usage: run.sh [id ...]
+# the tree under build/mutants, never to the sources. The test column names
+# a test of the one-cache build, or config/test. Usage: run.sh [id ...]
 set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
@@ -18,6 +19,11 @@ broken=0
 for id in "${ids[@]}"; do
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   IFS=$'\t' read -r _ where _ test old new _ <<< "$row"
+  config=one
+  if [[ $test == */* ]]; then
+    config=${test%%/*}
+    test=${test#*/}
+  fi
   file=${where%%:*}
   line=${where##*:}
   work=$out/$id
@@ -39,13 +45,13 @@ for id in "${ids[@]}"; do
       $0 = substr($0, 1, i - 1) ENVIRON["NEW"] substr($0, i + length(ENVIRON["OLD"])) }
     { print }' "$work/$file" > "$work/$file.new" && mv "$work/$file.new" "$work/$file"
 
-  if ! make -C "$work" --no-print-directory BUILD=build build/tb/one/Vjl2_tb_top > "$work/build.log" 2>&1; then
+  if ! make -C "$work" --no-print-directory BUILD=build build/tb/$config/Vjl2_tb_top > "$work/build.log" 2>&1; then
     echo "mutant $id: does not build"
     broken=$((broken + 1))
     continue
   fi
   log=$work/run.log
-  timeout 300 "$work/build/tb/one/Vjl2_tb_top" +TEST="$test" +SEED=1 +verilator+seed+1 \
+  timeout 300 "$work/build/tb/$config/Vjl2_tb_top" +TEST="$test" +SEED=1 +verilator+seed+1 \
     +verilator+rand+reset+2 > "$log" 2>&1
   rc=$?
   if [ $rc -eq 124 ]; then

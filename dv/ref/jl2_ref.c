@@ -988,6 +988,7 @@ static int      coh_n;
 static int64_t  coh_cycle = -1;
 static map_t    coh_dirty;
 static int      coh_errors;
+static int64_t  coh_checks;
 
 static uint64_t bv_bits(const svBitVecVal *v, int lo, int n) {
   uint64_t r = 0;
@@ -1034,6 +1035,7 @@ static void coh_report(const char *fmt, ...) {
 }
 
 static void coh_check_line(uint64_t line) {
+  coh_checks++;
   int st[COH_MAX], where[COH_MAX], owners = 0, exclusive = 0, shared = 0;
   for (int c = 0; c < coh_n; c++) {
     st[c] = coh_state(&coh[c], line, &where[c]);
@@ -1189,6 +1191,8 @@ int jl2_coh_finish(long long cycle) {
 int jl2_coh_errors(void) { return coh_errors; }
 
 int jl2_coh_caches(void) { return coh_n; }
+
+long long jl2_coh_checks(void) { return coh_checks; }
 
 #ifdef __cplusplus
 }

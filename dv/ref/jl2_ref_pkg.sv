@@ -81,6 +81,7 @@ package jl2_ref_pkg;
   import "DPI-C" function int jl2_coh_finish(input longint cycle);
   import "DPI-C" function int jl2_coh_errors();
   import "DPI-C" function int jl2_coh_caches();
+  import "DPI-C" function longint jl2_coh_checks();
 
   // Statistic selectors of jl2_ref_stat
   localparam int StatReads = 0;
@@ -101,7 +102,9 @@ package jl2_ref_pkg;
   // seed the model on the first access to a line after reset.
   // verilator lint_off DECLFILENAME  // the hook class belongs with the model imports
   virtual class home_reader;
+    // verilator lint_off UNUSEDSIGNAL  // prototype only
     pure virtual function bit [511:0] read_line(input longint line);
+    // verilator lint_on UNUSEDSIGNAL
   endclass
   // verilator lint_on DECLFILENAME
 
@@ -124,6 +127,8 @@ package jl2_ref_pkg;
         tag, jl2_ref_stat(StatReads), jl2_ref_stat(StatWrites), jl2_ref_stat(StatAmos),
         jl2_ref_stat(StatScOk), jl2_ref_stat(StatScFail), jl2_ref_stat(StatStale), jl2_ref_stat(
         StatFences), jl2_ref_errors());
+    $display("%s model: %0d reads settled late, %0d writes retired, %0d memory words checked", tag,
+             jl2_ref_stat(StatDeferred), jl2_ref_stat(StatPruned), jl2_ref_stat(StatMemWords));
   endfunction
 
   // Settles reads still waiting, runs the last ownership check and returns
@@ -137,6 +142,8 @@ package jl2_ref_pkg;
       errs++;
     end
     print_stats("reference");
+    $display("ownership check: %0d caches, %0d line checks, %0d errors", jl2_coh_caches(),
+             jl2_coh_checks(), jl2_coh_errors());
     return errs;
   endfunction
 

@@ -15,7 +15,7 @@ lists="dv/tb/tests.list"
 jobs=$(sed -e 's/#.*//' $lists | awk 'NF >= 3 {
   args = ""; name = $2
   for (i = 3; i <= NF; i++) if ($i ~ /^\+/) { args = args " " $i; name = name $i }
-  for (i = 3; i <= NF; i++) if ($i !~ /^\+/) print $1, name, $i, args }')
+  for (i = 3; i <= NF; i++) if ($i !~ /^\+/) print $1, name, $i args }')
 
 run_one() {
   local out=$1 build=$2 cfg=$3 name=$4 seed=$5

@@ -372,8 +372,8 @@ module jl2_tests #(
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if ($value$plusargs("STRESS=%d", stress)) cfg_stress(stress);
     void'($urandom(seed));
-    $display("TEST %s seed %0d caches %0d capacity %0d ways %0d mshrs %0d iq %0d", test_name, seed,
-             NCACHES, CAPACITY, WAYS, MSHRS, IQ_DEPTH);
+    $display("TEST %s seed %0d stress %0d caches %0d capacity %0d ways %0d mshrs %0d iq %0d",
+             test_name, seed, stress, NCACHES, CAPACITY, WAYS, MSHRS, IQ_DEPTH);
     for (int c = 0; c < MAX_CACHES; c++) begin
       apb_psel[c]    <= 1'b0;
       apb_penable[c] <= 1'b0;

@@ -613,7 +613,7 @@ task automatic t_iq_store();
   t0 = cycle;
   probe(0, `JL2_SNP_INV, l, p);
   check_eq(p.state, `JL2_ST_I, "SnpInv of the S line");
-  b  = rand_beat();
+  b = rand_beat();
   store(0, addr_of(l, 0), b, 32'h00FF_FF00, st);
   expect_ok(st, "store to a queued line");
   check_eq(count_msgs(0, CH_REQ, `JL2_REQ_UPG, l, t0), 0, "Upgrade for a queued line");

@@ -1,6 +1,7 @@
 // ============================================================================
 // tests_system.svh : multi-cache random, performance and corner tests
 // ============================================================================
+// verilator lint_off UNUSEDSIGNAL  // results of blocking core tasks are often not needed
 
 // ============================================================================
 // Port monitor of cache 0
@@ -19,6 +20,7 @@ int     sys_snp_count;
 int     sys_fill_beats;
 bit     sys_mon_on;
 
+// verilator lint_off BLKSEQ  // monitor state is read back within the same cycle
 always @(posedge clk) begin
   if (!rst_n) begin
     sys_rsp_credit = 0;
@@ -46,6 +48,7 @@ always @(posedge clk) begin
     if (sys_rsp_credit > `JL2_CRD_MAX) sys_rsp_credit = `JL2_CRD_MAX;
   end
 end
+// verilator lint_on BLKSEQ
 
 // ============================================================================
 // Helpers
@@ -68,7 +71,7 @@ endfunction
 function automatic bit [31:0] sys_word_strobe();
   bit [31:0] s;
   s = '0;
-  while (s == 0) for (int w = 0; w < 8; w++) if ($urandom % 2) s[w*4+:4] = 4'hf;
+  while (s == 0) for (int w = 0; w < 8; w++) if ($urandom % 2 != 0) s[w*4+:4] = 4'hf;
   return s;
 endfunction
 
@@ -79,8 +82,8 @@ task automatic sys_check_memory(line_t lines[$], string tag);
   errs = 0;
   foreach (lines[i]) begin
     inval(0, addr_of(lines[i]), st);
-    check(st == `JL2_RSP_OKAY, $sformatf("%s: INVAL of line 0x%0h answered %0d", tag, lines[i], st
-          ));
+    check(st == 3'(`JL2_RSP_OKAY), $sformatf(
+          "%s: INVAL of line 0x%0h answered %0d", tag, lines[i], st));
   end
   wait_quiet();
   foreach (lines[i])
@@ -133,7 +136,7 @@ task automatic sys_rand_worker(int c, int ops, line_t pool[$], line_t private_li
     end
 
     if (pick < 25) begin
-      nb_load(c, a, $urandom % 2, t);
+      nb_load(c, a, 1'($urandom % 2), t);
     end else if (pick < 37) begin
       nb_store(c, a, sys_beat_values(c), 32'hffff_ffff, t);
     end else if (pick < 47) begin
@@ -143,7 +146,7 @@ task automatic sys_rand_worker(int c, int ops, line_t pool[$], line_t private_li
       nb_store(c, addr_of(private_line, $urandom % 2), sys_beat_values(c), $urandom, t);
     end else if (pick < 64) begin
       bit dword;
-      dword  = $urandom % 2;
+      dword  = 1'($urandom % 2);
       a[4:0] = dword ? 5'(($urandom % 4) * 8) : 5'(($urandom % 8) * 4);
       nb_amo(c, a, dword, 4'($urandom % 9), {$urandom, $urandom}, t);
     end else if (pick < 72) begin
@@ -155,11 +158,11 @@ task automatic sys_rand_worker(int c, int ops, line_t pool[$], line_t private_li
         wait_ticket(open_q.pop_front(), r);
         sys_ops_done[c]++;
       end
-      dword  = $urandom % 2;
+      dword  = 1'($urandom % 2);
       a[4:0] = dword ? 5'(($urandom % 4) * 8) : 5'(($urandom % 8) * 4);
       nb_lr(c, a, dword, lt);
       wait_ticket(lt, lr_res);
-      if ($urandom % 2) begin
+      if ($urandom % 2 != 0) begin
         nb_load(c, addr_of(pool[$urandom%pool.size()]), 0, lt);
         wait_ticket(lt, lr_res);
       end
@@ -247,7 +250,7 @@ task automatic test_load_hit_latency();
     core_result_t r;
     nb_load(0, addr_of(line, i % 2), i % 3 == 0, t);
     wait_ticket(t, r);
-    check(r.status == `JL2_RSP_OKAY, "load_hit_latency: load not OKAY");
+    check(r.status == 3'(`JL2_RSP_OKAY), "load_hit_latency: load not OKAY");
     if (int'(r.first_cycle - r.accept_cycle) > worst) worst = int'(r.first_cycle - r.accept_cycle);
     wait_cycles(2);
   end
@@ -278,13 +281,13 @@ task automatic test_miss_bw();
   n = 768;
   for (int i = 0; i < n; i++) begin
     int t;
-    nb_load(0, addr_of(line_t'(64'h4000 + i)), 1, t);
+    nb_load(0, addr_of(line_t'(64'h4000 + 64'(i))), 1, t);
     tickets.push_back(t);
   end
   foreach (tickets[i]) begin
     core_result_t r;
     wait_ticket(tickets[i], r);
-    check(r.status == `JL2_RSP_OKAY, "miss_bw: load not OKAY");
+    check(r.status == 3'(`JL2_RSP_OKAY), "miss_bw: load not OKAY");
     done_at.push_back(r.last_cycle);
   end
   bw = real'((n - 32) * 64) / real'(done_at[n-1] - done_at[31]);
@@ -317,13 +320,13 @@ task automatic sys_stream(string what, int kind, line_t lines[$], int n);
   foreach (tickets[i]) begin
     core_result_t r;
     wait_ticket(tickets[i], r);
-    check(r.status == `JL2_RSP_OKAY, $sformatf("hit_rate %s: status %0d", what, r.status));
+    check(r.status == 3'(`JL2_RSP_OKAY), $sformatf("hit_rate %s: status %0d", what, r.status));
     acc.push_back(r.accept_cycle);
   end
   rate = real'(n - 9) / real'(acc[n-1] - acc[8]);
   $display("hit rate %s: %0.3f accesses per cycle (%0d in %0d cycles)", what, rate, n - 9,
            acc[n-1] - acc[8]);
-  check(acc[n-1] - acc[8] <= longint'(n - 9), $sformatf(
+  check(acc[n-1] - acc[8] <= longint'(n) - 9, $sformatf(
         "hit_rate %s: %0.3f per cycle, target 1", what, rate));
 endtask
 
@@ -520,7 +523,7 @@ task automatic sys_fence_mp(bit fences, int iters);
       while (!done) begin
         int t;
         core_result_t r;
-        if (open_q.size() >= 8) wait_ticket(open_q.pop_front(), r);
+        if (open_q.size() >= 4) wait_ticket(open_q.pop_front(), r);
         nb_load(1, addr_of(busy_line, open_q.size() % 2), 0, t);
         open_q.push_back(t);
       end
@@ -530,8 +533,12 @@ task automatic sys_fence_mp(bit fences, int iters);
       end
     end
   join
-  $display("fence_mp%s: %0d iterations, %0d reader checks, reordering %s (%0d times)",
-           fences ? "" : "_nofence", iters, checks, reorder ? "observed" : "not observed", reorder);
+  begin
+    string tag;
+    tag = fences ? "fence_mp" : "fence_mp_nofence";
+    $display("%s: %0d iterations, %0d reader checks, reordering %s (%0d times)", tag, iters,
+             checks, (reorder != 0) ? "observed" : "not observed", reorder);
+  end
   sys_model_ok(fences ? "fence_mp" : "fence_mp_nofence");
 endtask
 
@@ -565,10 +572,10 @@ task automatic test_sys_upgrade_race();
     join
     wait_ticket(t0, r0);
     wait_ticket(t1, r1);
-    check(r0.status == `JL2_RSP_OKAY && r1.status == `JL2_RSP_OKAY,
+    check(r0.status == 3'(`JL2_RSP_OKAY) && r1.status == 3'(`JL2_RSP_OKAY),
           "sys_upgrade_race: store failed");
-    upg = count_msgs(0, CH_REQ, `JL2_REQ_UPG, line, since) +
-        count_msgs(1, CH_REQ, `JL2_REQ_UPG, line, since);
+    upg = count_msgs(0, CH_REQ, int'(`JL2_REQ_UPG), line, since) +
+        count_msgs(1, CH_REQ, int'(`JL2_REQ_UPG), line, since);
     data = count_msgs(0, CH_HDAT, -1, line, since) + count_msgs(1, CH_HDAT, -1, line, since);
     $display("sys_upgrade_race %0d: %0d Upgrades, %0d grant data beats", k, upg, data);
     check(upg == 2 ? data == 2 : 1'b1, "sys_upgrade_race: losing Upgrade not answered with data");
@@ -601,11 +608,12 @@ task automatic test_sys_snoop_victim();
   wait_cycles(200);
   cfg.home_hold_wb = 0;
   wait_ticket(t, r);
-  check(r.status == `JL2_RSP_OKAY, "sys_snoop_victim: load failed");
+  check(r.status == 3'(`JL2_RSP_OKAY), "sys_snoop_victim: load failed");
   $display("sys_snoop_victim: %0d SnpResp and %0d Writebacks from cache 0", count_msgs(
-           0, CH_CRSP, `JL2_MRSP_SNPRESP, line, since), count_msgs(0, CH_REQ, `JL2_REQ_WB, line,
-                                                                   since));
-  check(count_msgs(0, CH_REQ, `JL2_REQ_WB, line, since) == 1, "sys_snoop_victim: no Writeback");
+           0, CH_CRSP, int'(`JL2_MRSP_SNPRESP), line, since), count_msgs(
+           0, CH_REQ, int'(`JL2_REQ_WB), line, since));
+  check(count_msgs(0, CH_REQ, int'(`JL2_REQ_WB), line, since) == 1,
+        "sys_snoop_victim: no Writeback");
   wait_quiet();
   begin
     line_t lines[$];
@@ -639,10 +647,10 @@ task automatic test_sys_snoop_fill_window();
     nb_load(0, addr_of(line_at(210, set)), 1, t);
     while (sys_fill_beats < beats + 2) @(posedge clk);
     wait_cycles(k % 4);
-    nb_probe(0, (k / 4) % 2 ? `JL2_SNP_INV : `JL2_SNP_SHARED, victim, p);
+    nb_probe(0, ((k / 4) % 2 != 0) ? `JL2_SNP_INV : `JL2_SNP_SHARED, victim, p);
     wait_ticket(t, r);
     home_wait(p, res);
-    check(r.status == `JL2_RSP_OKAY, "sys_snoop_fill_window: load failed");
+    check(r.status == 3'(`JL2_RSP_OKAY), "sys_snoop_fill_window: load failed");
     $display("sys_snoop_fill_window %0d: snoop answered state %0d data %0d", k, res.state,
              res.data);
   end
@@ -662,7 +670,7 @@ task automatic test_sys_lr_break();
   lr(0, a, 0, v, st);
   store(1, addr_of(line_at(60, 10)), sys_beat_values(1), 32'h0000_0f00, st);
   sc(0, a, 0, 64'(sys_value(0)), st);
-  check(st == `JL2_RSP_SC_FAIL, $sformatf("sys_lr_break: SC answered %0d after a snoop", st));
+  check(st == 3'(`JL2_RSP_SC_FAIL), $sformatf("sys_lr_break: SC answered %0d after a snoop", st));
   lr(0, a, 0, v, st);
   sc(0, a, 0, 64'(sys_value(0)), st);
   $display("sys_lr_break: SC after an undisturbed LR answered %0d", st);
@@ -688,11 +696,12 @@ task automatic test_sys_store_merge_rs();
   nb_load(0, addr_of(line, 1), 0, tl2);
   wait_ticket(tl, r);
   wait_ticket(ts, r);
-  check(r.status == `JL2_RSP_OKAY, "sys_store_merge_rs: store failed");
+  check(r.status == 3'(`JL2_RSP_OKAY), "sys_store_merge_rs: store failed");
   wait_ticket(tl2, r);
   $display("sys_store_merge_rs: cache 0 sent %0d ReadShared, %0d Upgrade, %0d ReadUnique",
-           count_msgs(0, CH_REQ, `JL2_REQ_RS, line, since), count_msgs(
-           0, CH_REQ, `JL2_REQ_UPG, line, since), count_msgs(0, CH_REQ, `JL2_REQ_RU, line, since));
+           count_msgs(0, CH_REQ, int'(`JL2_REQ_RS), line, since), count_msgs(
+           0, CH_REQ, int'(`JL2_REQ_UPG), line, since), count_msgs(0, CH_REQ, int'(`JL2_REQ_RU),
+                                                                   line, since));
   sys_model_ok("sys_store_merge_rs");
 endtask
 
@@ -716,7 +725,7 @@ task automatic sys_clean_cross(bit inv, string tag);
     if (inv) nb_store(1, addr_of(line), sys_beat_values(1), 32'h0000_ffff, to);
     else nb_load(1, addr_of(line), 1, to);
     wait_ticket(tc, r);
-    check(r.status == `JL2_RSP_OKAY, $sformatf("%s: CLEAN answered %0d", tag, r.status));
+    check(r.status == 3'(`JL2_RSP_OKAY), $sformatf("%s: CLEAN answered %0d", tag, r.status));
     wait_ticket(to, r);
   end
   wait_quiet();
@@ -777,10 +786,11 @@ task automatic test_sys_upgrade_dirty_evict();
   since = cycle;
   store(0, addr_of(line, 1), sys_beat_values(0), 32'h0f0f_0f0f, st);
   $display("sys_upgrade_dirty_evict: cache 0 sent %0d Upgrade, %0d ReadUnique", count_msgs(
-           0, CH_REQ, `JL2_REQ_UPG, line, since), count_msgs(0, CH_REQ, `JL2_REQ_RU, line, since));
+           0, CH_REQ, int'(`JL2_REQ_UPG), line, since), count_msgs(0, CH_REQ, int'(`JL2_REQ_RU),
+                                                                   line, since));
   sys_evict(0, 14, 1);
   wait_quiet();
-  check(count_msgs(0, CH_REQ, `JL2_REQ_WB, line, since) == 1,
+  check(count_msgs(0, CH_REQ, int'(`JL2_REQ_WB), line, since) == 1,
         "sys_upgrade_dirty_evict: the upgraded line was not written back");
   check(jl2_ref_pkg::jl2_ref_check_mem(longint'(line), mem_read(line), cycle) == 0,
         "sys_upgrade_dirty_evict: memory lost the data");
@@ -843,7 +853,8 @@ task automatic test_sys_sc_no_resv();
     line_t l;
     l = (i == 0) ? li : (i == 1) ? ls : lo;
     sc(0, addr_of(l) + 4, 0, 64'(sys_value(0)), st);
-    check(st == `JL2_RSP_SC_FAIL, $sformatf("sys_sc_no_resv: SC on line %0d answered %0d", i, st));
+    check(st == 3'(`JL2_RSP_SC_FAIL), $sformatf("sys_sc_no_resv: SC on line %0d answered %0d", i, st
+          ));
     wait_cycles(40);
     check(count_msgs(0, CH_REQ, -1, l, since) == 0, $sformatf(
           "sys_sc_no_resv: SC without reservation sent a request (line %0d)", i));
@@ -1029,3 +1040,4 @@ initial begin
 end
 
 `undef JL2_SYS_C0
+// verilator lint_on UNUSEDSIGNAL
