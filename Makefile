@@ -26,7 +26,7 @@ PARAMS_formal    := CAPACITY=256 WAYS=2 MSHRS=2
 
 gparams = $(foreach p,$(PARAMS_$(1)),-G$(p))
 
-.PHONY: all lint test tb-build elab clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test tb-build elab mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
