@@ -155,13 +155,31 @@ module jl2_victim_buf #(
   reg [  VICTIMS-1:0] free_pend;
   reg [  VICTIMS-1:0] visible;
 
+  // A line moved out by INVAL or an eviction right after its CLEAN must not
+  // start a new transaction before the CLEAN Writeback data has left.
+  reg [  VICTIMS-1:0] line_busy;
+
+  always @* begin : line_order
+    integer i;
+    integer j;
+
+    for (i = 0; i < VICTIMS; i = i + 1) begin
+      line_busy[i] = 1'b0;
+      for (j = 0; j < VICTIMS; j = j + 1) begin
+        if ((j != i) && busy_reg[j] && (kind_reg[j] == KIND_CLEANDATA) &&
+            (phase_reg[j] != PH_FREE) && (line_reg[j] == line_reg[i]))
+          line_busy[i] = 1'b1;
+      end
+    end
+  end
+
   always @* begin : entry_flags
     integer i;
 
     for (i = 0; i < VICTIMS; i = i + 1) begin
       visible[i] = busy_reg[i] && (kind_reg[i] == KIND_EVICT) && (phase_reg[i] != PH_FREE);
       req_pend[i] = busy_reg[i] && (phase_reg[i] == PH_REQ) && data_vld_reg[i] &&
-          (state_reg[i] != `JL2_ST_I);
+          (state_reg[i] != `JL2_ST_I) && !line_busy[i];
       dat_pend[i] = busy_reg[i] && (phase_reg[i] == PH_DAT) && data_vld_reg[i];
       free_pend[i] = busy_reg[i] && (phase_reg[i] == PH_FREE);
     end

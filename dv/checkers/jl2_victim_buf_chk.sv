@@ -20,6 +20,7 @@ module jl2_victim_buf_chk #(
     input logic alloc_valid,
     input logic [VIC_W-1:0] alloc_idx,
     input logic [1:0] alloc_kind,
+    input logic [5:0] alloc_txn,
     input logic data_valid,
     input logic [VIC_W-1:0] data_idx,
     input logic free_valid,
@@ -56,18 +57,32 @@ module jl2_victim_buf_chk #(
   // --------------------------------------------------------------------------
   logic [VICTIMS-1:0] reserved;
   logic [VICTIMS-1:0] acked;
+  logic [VICTIMS-1:0] clean_owed;
+  logic [5:0] clean_txn[VICTIMS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      reserved <= '0;
-      acked    <= '0;
+      reserved   <= '0;
+      acked      <= '0;
+      clean_owed <= '0;
     end else begin
+      for (int v = 0; v < VICTIMS; v++) begin
+        if (dat_valid && dat_sent && dat_beat && (dat_txn == clean_txn[v])) clean_owed[v] <= 1'b0;
+      end
       if (alloc_valid) begin
-        reserved[alloc_idx] <= (alloc_kind == KIND_RESERVE);
-        acked[alloc_idx]    <= 1'b0;
+        reserved[alloc_idx]   <= (alloc_kind == KIND_RESERVE);
+        acked[alloc_idx]      <= 1'b0;
+        clean_owed[alloc_idx] <= (alloc_kind == KIND_CLEANDATA);
+        clean_txn[alloc_idx]  <= alloc_txn;
       end
       if (rsp_take) acked[rsp_idx] <= 1'b1;
     end
+  end
+
+  // No request for a line whose CLEAN Writeback still owes data
+  for (genvar v = 0; v < VICTIMS; v++) begin : g_clean_order
+    a_clean_first :
+    assert property (!(req_valid && clean_owed[v] && (req_line == line_flat[v*LINE_W+:LINE_W])));
   end
 
   // --------------------------------------------------------------------------
