@@ -52,7 +52,7 @@ The data flow is shown below.
 
 The units and their boundaries are listed below. Each unit registers its
 outputs to other units where it can. The combinational paths between units
-are the MSHR line compare and set reservation lookup that P1 uses, and the
+are the MSHR line compare and set reservation lookup that P2 uses, and the
 victim buffer data read by the snoop engine.
 
 ======================= ================= ===================================================
@@ -201,10 +201,11 @@ Stage  Work
 P0     Arbitration among the op sources. A core request is granted in the
        cycle it is accepted when the input queue is empty. Replay slot and
        response slot reserved
-P1     Core tag read (all ways), PLRU read, address compares against the
-       MSHR file, victim buffer, replay queue and invalidation queue
-P2     Tag compare with forwarding from P2 and P3, hit way, state decision,
-       data bank request, cancel on a hazard that forwarding cannot cover
+P1     Core tag read (all ways), PLRU read, same-line check against parked
+       requests
+P2     Tag compare with forwarding, lookups in the MSHR file, victim buffer
+       and invalidation queue, hit way, state and resource decision, data
+       bank request
 P3     Tag and state write to both copies, MSHR and victim allocation,
        data bank read or install write, replay park, snoop and apply
        completion, line-loss notice, write-buffer kill
@@ -215,11 +216,12 @@ P5     AMO ALU, merged beat pushed into the data write buffer
 ====== =======================================================================
 
 An op must never act on tags that an older op still in flight has changed.
-It takes the newer row by forwarding from the tag writes of P2 and P3, or it
-is cancelled at P2 and issued again with no side effect done. A read at P3
-sees every write-buffer push made up to that cycle, and P4 forwards the
-merged beat at P5 and the beat pushed one cycle earlier, so no read returns
-data older than an earlier store to the same beat.
+It takes the newer row by forwarding every tag write made after its read,
+which are the P3 writes made in its P1 and P2 cycles, so every op reaching
+P3 holds the current row. A read at P3 sees every write-buffer push made up
+to that cycle, and P4 forwards the merged beat at P5 and the beat pushed one
+cycle earlier, so no read returns data older than an earlier store to the
+same beat.
 
 4.2 P0 arbitration
 ------------------
@@ -333,18 +335,21 @@ replaced, so the install then gives a line-loss notice. Later requests to
 the line join as targets, in acceptance order, and wait in the replay queue.
 The fill buffer returns two data credits when the line is installed.
 
-CompAck is posted once every target that the granted state can serve has
-passed P3, so no snoop can find the line between install and its last such
-target. After the grant of an LR, CompAck is further held until the
-reservation is used or cleared, or JL2_LR_HOLD_LIMIT (64) cycles after the
-install. With the hold, contending LR/SC loops on different caches cannot
-take the line from each other between LR and SC.
+CompAck is posted once the targets ahead of the first one that the granted
+state cannot serve have passed P3, so no snoop can find the line between the
+install and those targets. A target behind one that needs E or M parks again
+with it, and waiting for it as well would never end, because the Upgrade
+follows the CompAck. After the grant of an LR, CompAck is further held until
+the reservation is used or cleared, or JL2_LR_HOLD_LIMIT (64) cycles after
+the install. With the hold, contending LR/SC loops on different caches
+cannot take the line from each other between LR and SC.
 
 When a store joins a ReadShared miss and the grant is S, the MSHR serves the
 targets accepted before the store, sends CompAck, and becomes an Upgrade for
 the store. If the line is invalidated before the Upgrade is sent it sends
-ReadUnique instead. After sending, it takes either grant into its reserved
-way. UpgradeGrant installs the state that it carries (E or M).
+ReadUnique instead, which saves a round trip, because the home would answer
+the Upgrade with data anyway. After sending, it takes either grant into its
+reserved way. UpgradeGrant installs the state that it carries (E or M).
 
 A CLEAN on an M line allocates a CLEAN MSHR that pins the line (the way
 reserved, later ops to the line parked behind it), reserves a victim slot
@@ -372,8 +377,9 @@ CLEANDATA  Same slot, sends the CLEAN's two data beats and frees
 
 An EVICT entry is visible to snoops from the cycle the line leaves the tags
 and answers them by the state table, SnpShared leaving S or O and SnpInv
-leaving I. A snoop waits for the entry's data, which arrives one cycle after
-allocation.
+leaving I. A CLEANDATA slot is not visible to snoops, but a miss on its line
+waits for it to free, so that only one transaction per line is open. A snoop
+waits for the entry's data, which arrives one cycle after allocation.
 
 8 Snoop engine
 ==============
@@ -400,14 +406,17 @@ have been sent.
 ====================
 
 An entry holds a line address, a fence mark and an age. It is applied by a
-pipeline op that writes I into both tag copies at P3 and gives the
-line-loss notice. An apply is promoted above core requests when the queue is
-full, a FENCE waits on a marked entry, a message waits for a queued line
-(``msg_wait``), or the entry has waited 64 cycles. The pipe drops an entry at
-P3 of an install of the line and of a silent eviction of the line. The
-queue follows the invalidate-queue and barrier behaviour of the paper on
-memory barriers as a hardware view for software hackers (sections 4.2 and
-4.3), with one full barrier in place of the read and write barriers.
+pipeline op that writes I into both tag copies at P3 and gives the line-loss
+notice. An apply that finds no line in the tags frees its entry with no tag
+write. This happens when the SnpInv was queued in the cycle its S line left
+for the victim buffer, and the victim's EvictClean then waits for the apply.
+An apply is promoted above core requests when the queue is full, a FENCE
+waits on a marked entry, a message waits for a queued line (``msg_wait``),
+or the entry has waited 64 cycles. The pipe drops an entry at P3 of an
+install of the line and of a silent eviction of the line. The queue follows
+the invalidate-queue and barrier behaviour of the paper on memory barriers
+as a hardware view for software hackers (sections 4.2 and 4.3), with one
+full barrier in place of the read and write barriers.
 
 A FENCE is held in the core interface. Once every earlier request has handed
 its last response beat to the response buffer, it marks the queue
@@ -452,24 +461,27 @@ PLRU array is cleared by a walk of the same length in the pipeline.
 12.1 Targets
 ------------
 
-The binding targets are listed below. No figure in this section has been
-measured yet. Measured results are recorded with the make target that
-produced them.
+The binding targets are listed below. The measured figures come from the
+named tests, which ``make test`` runs in the build one with seed 1. Figures
+not yet measured are marked so.
 
-========================================= ===================================== ==============
-Target                                    Budget                                Measured
-========================================= ===================================== ==============
-Load hit, first beat at the port          within 5 cycles of acceptance         not yet
-Hit rate (loads, full and partial         one 32-byte access per cycle          not yet
-stores, stores to E lines)
-Miss bandwidth, 80-cycle home, 64-byte    at least 11 bytes per cycle           not yet
-sequential loads
-Miss loop, allocation to re-allocation    at most 93 cycles (16 × 64 / 11)      not yet
-Snoop answer, 16 MSHRs busy, hits         within 20 cycles of acceptance,       not yet
-streaming                                 response-link stalls excluded
-MSHR retire after the last data beat      section 12.5                          not yet
-Clock                                     2.78 ns (360 MHz), ASAP7 slow corner  not yet
-========================================= ===================================== ==============
+============== ============================================== ========================
+Target         Budget                                         Measured
+============== ============================================== ========================
+Load hit       First beat at the port within 5 cycles of      5 cycles
+               acceptance                                     (load_hit_latency)
+Hit rate       One 32-byte access per cycle for loads, full   1.000 per cycle for each
+               and partial stores and stores to E lines       kind (hit_rate)
+Miss bandwidth At least 11 bytes per cycle for 64-byte        11.25 bytes per cycle
+               sequential loads at an 80-cycle home           (miss_bw)
+Miss loop      At most 93 cycles from allocation to           about 92 cycles
+               re-allocation (16 × 64 / 11)                   (miss_bw)
+Snoop answer   Within 20 cycles of acceptance with 16 MSHRs   9 cycles at most
+               busy and hits streaming, response-link stalls  (snoop_bound)
+               excluded
+MSHR retire    After the last data beat, section 12.5         not yet measured
+Clock          2.78 ns (360 MHz), ASAP7 slow corner           not yet measured
+============== ============================================== ========================
 
 12.2 Load hit
 -------------
@@ -517,7 +529,9 @@ a+87   MSHR retires, the woken request at P2 sees it free
 a+88   The woken request allocates at P3
 ====== ======================================================================
 
-The loop is 88 cycles, 16 × 64 / 88 = 11.6 bytes per cycle. If the woken
+The planned loop is 88 cycles, 16 × 64 / 88 = 11.6 bytes per cycle. The
+test miss_bw measures a loop of about 92 cycles, because the install reaches
+P3 about 9 cycles after the last beat at the pins instead of 4. If the woken
 request finds no free MSHR at P2, because the install had targets, it parks
 again and is reissued from the free vector, which costs 4 cycles (92 cycles,
 11.1 bytes per cycle).

@@ -86,4 +86,14 @@ S5   Contending LR/SC loops could livelock        serious  After an LR grant, Co
 S6   Single-ported banks could not sustain        serious  Data banks are one-read one-write        hit_rate
      partial stores to different lines of one
      bank
+M1   A SnpInv lookup in the P3 cycle that moves   serious  An apply that finds no line frees its    make model (pipeline run),
+     an S line to the victim buffer queued an              entry with no tag write, and the         directed test not yet
+     entry for a line no longer in the tags                victim's EvictClean waits for the apply  written
+M2   LOAD, STORE, LOAD to one line under an S     serious  CompAck waits only for the targets ahead make model (pipeline run),
+     grant: CompAck waited for the second LOAD,            of the first one that the granted state  directed test not yet
+     which waited for the STORE, which waited for          cannot serve                             written
+     the Upgrade after CompAck
+M3   With UpgradeGrant always E, PREFETCH_W on an serious  UpgradeGrant is M when the requester     make model (protocol
+     O line with a sharer, then eviction, lost             held O or an invalidated owner returned  runs), directed test not
+     the dirty data                                        dirty data (as S1)                       yet written
 ==== ============================================ ======== ======================================== ==========================

@@ -526,9 +526,10 @@ EvictClean      ``m_req``    A victim in S or E leaves. Not sent when a SnpInv t
 SnpShared       ``s_snp``    Home: another cache reads the line
 SnpInv          ``s_snp``    Home: another cache gains E or M
 SnpResp         ``m_rsp``    Once for each snoop (section 6.4)
-CompAck         ``m_rsp``    A grant has been installed and every waiting request
-                             that the granted state can serve has been performed.
-                             After the grant of an LR it is held (section 8)
+CompAck         ``m_rsp``    A grant has been installed and the waiting requests
+                             ahead of the first one that the granted state cannot
+                             serve have been performed. After the grant of an LR it
+                             is held (section 8)
 UpgradeGrant    ``s_rsp``    Home: answer to an Upgrade from a sharer, state E or M
 WbAck           ``s_rsp``    Home: answer to every Writeback, once it has opened the
                              transaction and reserved a buffer for the data
@@ -580,10 +581,12 @@ E or M gained                               to I
 =============== ============= ============= =============== =============== ===============
 
 Snoop data always comes from an O or M line, so ``m_rsp_dirty`` equals
-``m_rsp_data``. A CLEAN whose Writeback is crossed by a snoop keeps the line
-in the tags, pinned, until its data is sent. At that point M becomes E, O
-(after a SnpShared) becomes S, and a line taken by a SnpInv stays I, and the
-data beats carry M, O or I.
+``m_rsp_data``. A CLEAN on an M line keeps the line in the tags, pinned,
+from its Writeback until the WbAck, and snoops in that window are answered
+by the state table. After the WbAck the line is read with its state, the
+CLEAN answers OKAY, and M becomes E, O (after a SnpShared) becomes S, and a
+line taken by a SnpInv stays I. The two data beats carry the state read, M,
+O or I.
 
 6.4 Snoop lookup
 ----------------
@@ -658,12 +661,17 @@ cross the snoop, and the home then waits for that message as usual.
 A SnpInv that finds a line in S is acknowledged at once with SnpResp I, and
 the invalidation waits in a queue of IQ_DEPTH entries. Until the entry is
 applied, the line stays readable with its old data but is not writable, and
-the cache sends no message for the line. A store, AMO, LR or other write need
-to the queued line posts an Upgrade, which waits, promotes the entry, and
-becomes a ReadUnique once the entry has been applied. An apply removes the
-line from both tag copies and gives a line-loss notice. Evicting a queued
-line is silent (no EvictClean) and applies the entry. Installing a grant for
-the line drops the entry, because the grant is newer.
+the cache sends no message for the line other than snoop answers (no
+request, CompAck, EvictClean, Writeback or Writeback data). A store, AMO, LR
+or other write need to the queued line posts an Upgrade, which waits,
+promotes the entry, and becomes a ReadUnique once the entry has been
+applied. An apply removes the line from both tag copies and gives a
+line-loss notice. Evicting a queued line is silent (no EvictClean) and
+applies the entry. Installing a grant for the line drops the entry, because
+the grant is newer. When a SnpInv is queued in the cycle its S line leaves
+for the victim buffer, the apply finds no line and frees the entry, and the
+victim's EvictClean waits for that apply. The home ignores the EvictClean,
+because the SnpResp I has already delisted the cache.
 
 Entries are applied in idle pipeline slots. An entry moves above core
 requests when the queue is full, when a FENCE waits for it, when a message
@@ -742,10 +750,11 @@ Snoop and eviction, same line    The snoop is answered from wherever the line is
                                  taken by SnpInv still sends its Writeback, with data in
                                  state I. A clean one frees without EvictClean
 Snoop and fill before CompAck    Cannot meet with a correct home (6.5, rule 1). A snoop
-                                 after CompAck finds the installed line, with every
-                                 waiting request that the grant can serve performed.
-                                 Requests that need E or M under an S grant send an
-                                 Upgrade afterwards
+                                 after CompAck finds the installed line, with the
+                                 waiting requests ahead of the first one that the
+                                 grant cannot serve performed. A request that needs E
+                                 or M under an S grant, and the requests behind it,
+                                 follow after an Upgrade
 FENCE and queued invalidations   Entries queued before the mark are applied before the
                                  FENCE response, later ones need not be
 CLEAN and SnpInv or SnpShared    The CLEAN answers OKAY. Its Writeback data carries M
@@ -765,8 +774,8 @@ LR and snoops                    A snoop hitting the line clears the reservation
                                  prompt SC
 SC without a reservation         SC_FAIL, no message, no state change
 PREFETCH_W that would wait       Dropped, OKAY (section 5.2)
-Miss on a line in the victim     Waits until the victim entry frees
-buffer
+Miss on a line in the victim     Waits until the victim entry frees, also when the
+buffer                           slot still holds the data of a CLEAN
 ================================ ==========================================================
 
 An SC must succeed when the same cache accepted an LR to the same line

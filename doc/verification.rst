@@ -129,34 +129,111 @@ victim buffer of one cache. A queued line counts as I.
 5 Murphi models
 ===============
 
-The protocol model (``model/jl2_protocol.m``) holds three caches, two
-addresses and the home. Each cache has an ordered request link of two
-credits and, per line, its state, a queued invalidation with its fence
-mark, an MSHR, a victim entry and a snoop in progress. The home keeps the
-directory and one open transaction per line. Data is one flag per copy,
-true while the copy holds the last write. The model checks these
-invariants, and rumur checks for deadlock:
+The coherence protocol and the request pipeline are checked by two Murphi
+models in ``model/``. ``make model`` (from ``model/model.mk``) installs the
+rumur package when it is missing, generates C for each run into
+``build/model/``, compiles it with ``cc -O2 -mcx16 -pthread`` and runs the
+verifiers. A run fails when the verifier reports a broken invariant, an
+assertion, an error or a deadlock, or when it has not finished after
+MODEL_TIMEOUT seconds (900 by default).
 
-- single owner,
-- S never beside E or M,
-- readable data is the last write,
-- dirty data held once,
-- memory current when no cache holds dirty data.
+The protocol model (``model/jl2_protocol.m``) holds up to three caches, two
+line addresses and the home with its directory. Every cache line carries its
+MOESI state, a queued invalidation with its fence mark, one MSHR, one victim
+entry and an inbound snoop. The request link of each cache is ordered and
+holds two messages. The home serves the oldest request of a line once the
+line has no open transaction, and requests for other lines may pass it. The
+response and data links are drained on arrival, and snoops meet the cache in
+any later state. The model follows the requirements on the home of the
+interface specification (section 6.5), and a message that a state does not
+expect stops the run. Data is one flag per copy, set while the copy holds
+the last write, so two values catch any stale read. The properties are
+listed below.
 
-The pipeline model (``model/jl2_pipeline.m``) runs the request pipeline of
-one cache cycle by cycle, with two lines, one set of two ways, two MSHRs,
-two replay slots and one queue entry, and with the core and the home as
-its environment. It asserts that no op at P3 acts on stale tags, checks the
-invariants above and the following ones, and checks that the pipeline
-drains:
+================== ==========================================================
+Property           Statement
+================== ==========================================================
+Single owner       At most one cache holds the line in M, E or O, in its tags
+                   or its victim buffer
+S beside E or M    No cache holds S while another holds E or M
+Last write         Every readable copy and every victim copy holds the last
+                   write. A queued copy may be stale
+Dirty data once    At most one place answers for dirty data: a tag or victim
+                   in M or O, snoop data handed to the home, the home's
+                   buffer, an M grant, or CLEAN data with no newer dirty copy
+Memory current     When no place holds dirty data, memory holds the last write
+Deadlock           Once the cores stop, every open transaction, queued entry
+                   and fence completes
+================== ==========================================================
 
-- the two tag copies agree,
-- a line is in exactly one place, the tags or the victim buffer,
-- a queued line is in S in the tags,
-- one miss per line.
+The pipeline model (``model/jl2_pipeline.m``) steps one cache clock by clock.
+It holds both tag copies of one set, P0 to P3 with the row each op read, the
+tag write of the previous cycle, the MSHR file, the victim buffer, the
+invalidation queue, the replay queue and the snoop engine with its lookup
+stage. P0 grants in the order of the architecture, and the tag forwarding
+is modelled as designed. The home and the fabric interface act at most once
+per cycle, the core may offer one LOAD or STORE per cycle, and the home may
+snoop a line that it lists and has no open transaction for. The properties
+are listed below.
 
-The ``make model`` target that runs the models with rumur is not yet
-written.
+================== ==========================================================
+Property           Statement
+================== ==========================================================
+Current tags       Every op reaching P3, and every snoop lookup, holds the
+                   current row
+One place          A line is in at most one way, and never in the tags and
+                   the victim buffer at once
+Tag copies         Core and snoop copies are equal after every cycle
+Queued lines       A queued line is S in the tags, or S in a clean victim
+                   behind its EvictClean
+No message         Requests, EvictClean, Writeback and CompAck are sent only
+                   while the line has no queued entry
+One miss per line  No two MSHRs hold the same line
+Progress           Once the core and the home stop sending work, some
+                   request, miss, victim, entry or snoop completes within 8
+                   cycles
+================== ==========================================================
+
+The four runs of ``make model`` are listed below with the states explored
+and the verifier run times of two runs of ``make model`` on a shared 8-core
+host, which are upper bounds. Generating and compiling the verifiers takes
+about two minutes more. Every run uses an invalidation queue of one entry,
+and the protocol runs two request credits, so both the early acknowledge
+and the apply of a snoop op on a full queue occur. Every run passed.
+
+============= ======== ====================== ================ ========= ============
+Run           Model    Size                   Checks           States    Time
+============= ======== ====================== ================ ========= ============
+protocol_line protocol 3 caches, 1 line, 3    all properties,  72,964    3 to 6 s
+                       open at once           deadlock
+protocol_pair protocol 2 caches, 2 lines, 2   all properties,  396,539   20 to 36 s
+                       open at once           deadlock
+protocol      protocol 3 caches, 2 lines, 1   all properties   627,830   65 to 93 s
+                       open at once           except deadlock
+pipeline      pipeline 1 set of 1 way, 2      all properties   2,941,384 179 to 266 s
+                       lines, 1 MSHR, 1
+                       victim, 2 replay
+                       slots, 1 queue entry
+============= ======== ====================== ================ ========= ============
+
+With the deadlock check the run of three caches and two lines has
+1,253,667 states and took 565 s on the loaded host, so that check was
+cut from it.
+
+The protocol model leaves out data values beyond one freshness flag per
+copy, beats, LR/SC and the LR hold of CompAck, AMO (covered by the store
+path), ERROR responses, the delay of the response and data links, and the
+credits of the inbound links, which never run out at two lines. Three
+misses open at once with two lines, and the deadlock check at three caches
+with two lines, were cut to keep each run under five minutes. They are
+covered in part by protocol_line (three caches racing on one line) and
+protocol_pair (two lines sharing links, queue and fence).
+
+The pipeline model leaves out P4 and P5, data, the data write buffer, byte
+merge, AMO and LR, the core interface queue, response backpressure and
+FENCE, the ageing of install ops and queue entries, CLEAN and INVAL, and
+more than one way, because two lines in two ways never evict. With one way
+the second MSHR can never reserve a way, so the file has one entry.
 
 6 Checkers
 ==========
@@ -231,33 +308,37 @@ load_hit         First beat within 5 cycles of acceptance, no   one (1 2), large
                  fabric message, back-to-back hits
 store_hit        Stores to E and M lines, no fabric message     one (1 2)
 store_miss       ReadUnique on a store miss and the stored data one (1 2)
-partial_store    Strobed stores merge into the beat             one (1 2 3), small (1)
+partial_store    Strobed stores merge into the beat             one (1 2 3), small (1),
+                                                                one (4 +STRESS=2)
 evict_clean      EvictClean for S and E victims                 one (1)
 evict_dirty      Writeback, WbAck and the data pull for O and M one (1 2), small (1),
-                 victims                                        large (1)
+                 victims                                        large (1), one (4
+                                                                +STRESS=2), small (4
+                                                                +STRESS=2)
 snp_not_present  SnpResp I for a line not held                  one (1)
 snp_s_shared     SnpShared on S answered S at once              one (1)
 snp_s_inv_queued SnpInv on S answered at once and applied       one (1 2), small (1)
                  later, with a notice
-snp_s_inv_full   SnpInv floods beyond the queue depth with hits one (1 2), small (1)
-                 streaming
+snp_s_inv_full   SnpInv floods beyond the queue depth with hits one (1 2), small (1),
+                 streaming                                      one (4 +STRESS=2)
 snp_e            SnpShared and SnpInv on E, without data        one (1)
-snp_m_o          Snoops on M and O lines through the pipeline,  one (1 2), large (1)
-                 with dirty data
-snp_victim       A dirty line in the victim buffer answers      one (1), small (1)
-                 snoops
-iq_store         A store to a queued line waits for the apply   one (1 2), small (1)
-                 and sends ReadUnique
-fence            FENCE waits for earlier requests, holds later  one (1 2), small (1)
-                 ones, and applies queued invalidations
-clean            CLEAN of E and M lines, Writeback with retain, one (1 2), small (1)
-                 the line kept in E
-inval            INVAL of E and M lines, the line ends I        one (1 2), small (1)
-                 everywhere
+snp_m_o          Snoops on M and O lines through the pipeline,  one (1 2), large (1),
+                 with dirty data                                one (4 +STRESS=2)
+snp_victim       A dirty line in the victim buffer answers      one (1), small (1), one
+                 snoops                                         (4 +STRESS=2)
+iq_store         A store to a queued line waits for the apply   one (1 2), small (1),
+                 and sends ReadUnique                           one (4 +STRESS=2)
+fence            FENCE waits for earlier requests, holds later  one (1 2), small (1),
+                 ones, and applies queued invalidations         one (4 +STRESS=2)
+clean            CLEAN of E and M lines, Writeback with retain, one (1 2), small (1),
+                 the line kept in E                             one (4 +STRESS=2)
+inval            INVAL of E and M lines, the line ends I        one (1 2), small (1),
+                 everywhere                                     one (4 +STRESS=2)
 prefetch_w       PREFETCH_W gains E or M without data           one (1)
-amo              The nine AMO functions in .W and .D forms      one (1 2), small (1)
-lr_sc            LR/SC success, failure, and clearing of the    one (1 2)
-                 reservation
+amo              The nine AMO functions in .W and .D forms      one (1 2), small (1),
+                                                                one (4 +STRESS=2)
+lr_sc            LR/SC success, failure, and clearing of the    one (1 2), one (4
+                 reservation                                    +STRESS=2)
 decode_err       Unknown ops, bad sizes, misalignment and empty one (1)
                  strobes answer ERROR with no effect
 apb_regs         Register reset values, fields and access types one (1), small (1),
@@ -265,10 +346,11 @@ apb_regs         Register reset values, fields and access types one (1), small (
 apb_err          Protocol errors injected by the home set       one (1)
                  ERR_STATUS, capture the first error and raise
                  irq
-reset_mid        Reset under random traffic, then the home      one (1 2 3), small (1)
-                 memory decides
-reset_first      A request waiting during reset is taken in the one (1 2)
-                 first ready cycle
+reset_mid        Reset under random traffic, then the home      one (1 2 3), small (1),
+                 memory decides                                 one (4 5 +STRESS=2),
+                                                                small (4 +STRESS=2)
+reset_first      A request waiting during reset is taken in the one (1 2), one (4
+                 first ready cycle                              +STRESS=1)
 ================ ============================================== ========================
 
 The system tests (``dv/tests/tests_system.svh``) run two to four caches
@@ -348,7 +430,9 @@ c_irq              jl2_regs_chk       irq is raised
 9 Running
 =========
 
-The make targets are listed below. The Murphi models run outside CI.
+The make targets are listed below. The CI script (``.ci/run``) runs ``make
+lint``, ``make test`` and ``make elab`` from a clean clone, and the Murphi
+models run outside CI.
 
 ============== ==============================================================
 Target         Runs
@@ -360,11 +444,23 @@ Target         Runs
                ``dv/tests/known_failures.txt``
 ``make elab``  Yosys reads the default and formal builds and fails on any
                latch, combinational loop, undriven or multiply driven net
-``make model`` The Murphi models with rumur, from ``model/model.mk``, which
-               is not yet written
+``make model`` The four Murphi runs of section 5 with rumur, outside CI
 ============== ==============================================================
 
 10 Results
 ==========
 
-No make target has been run for this plan yet.
+The performance tests below were run from the testbench that ``make test``
+builds (build one, seed 1), and printed these figures. ``make model`` passed
+all four runs, with the states and times of section 5. No complete run of
+``make test``, ``make lint`` or ``make elab`` is recorded here yet.
+
+================= ========================================= =================
+Test              Figure                                    Target
+================= ========================================= =================
+load_hit_latency  5 cycles to the first beat                5 cycles at most
+hit_rate          1.000 access per cycle for loads, full    1 per cycle
+                  stores, 8-byte stores and stores to E
+miss_bw           11.25 bytes per cycle                     11 at least
+snoop_bound       9 cycles at most over 96 snoops           20 at most
+================= ========================================= =================

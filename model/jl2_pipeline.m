@@ -7,21 +7,27 @@
 -- ----------------------------------------------------------------------------
 const
   LINE_COUNT   : 2;
-  WAYS         : 2;
-  MSHRS        : 2;
+  WAYS         : 1;
+  MSHRS        : 1;
   REPLAY_DEPTH : 2;
   IQ_DEPTH     : 1;
+  STALL_LIMIT  : 8;
 
 -- ----------------------------------------------------------------------------
 -- Types
 -- ----------------------------------------------------------------------------
 type
-  LineId : scalarset(LINE_COUNT);
+  LineId : 0..LINE_COUNT-1;
   Way    : 0..WAYS-1;
   MshrId : 0..MSHRS-1;
   Slot   : 0..REPLAY_DEPTH-1;
   State  : enum { I, S, E, O, M };
   SnpOp  : enum { SnpShared, SnpInv };
+
+  -- what the home and the fabric interface do in one cycle
+  HomeEvent : enum { HomeNone, SendRequest, HomeOpens, GrantLow, GrantHigh,
+                     SendCompAck, SendEvictClean, SendWriteback, HomeWbAck,
+                     SendWbData };
 
   OpKind : enum { OpLoad, OpStore, OpInstall, OpSnoop, OpApply };
 
@@ -85,6 +91,15 @@ type
     row   : Row;
   end;
 
+  -- occupancy, to tell progress while draining
+  Progress : record
+    replays : 0..REPLAY_DEPTH;
+    queued  : 0..LINE_COUNT;
+    mshrs   : 0..MSHRS;
+    victim  : boolean;
+    snoops  : 0..LINE_COUNT;
+  end;
+
   -- tag write of one cycle
   TagWrite : record
     valid : boolean;
@@ -113,10 +128,9 @@ var
   -- home directory entry for this cache
   listed   : array [LineId] of boolean;
 
-  -- core request offered this cycle
-  core_valid : boolean;
-  core_kind  : OpKind;
-  core_line  : LineId;
+  -- core and home have stopped sending work, cycles without progress
+  drain    : boolean;
+  stall    : 0..STALL_LIMIT;
 
 -- ----------------------------------------------------------------------------
 -- Helpers
@@ -260,6 +274,14 @@ begin
   return exists j : Slot do
            replay[j].state != ReplayFree & replay[j].line = l
            & replay[j].age < replay[k].age
+         endexists;
+end;
+
+function StoreAhead(k : Slot; l : LineId) : boolean;
+begin
+  return exists j : Slot do
+           replay[j].state != ReplayFree & replay[j].line = l
+           & replay[j].kind = OpStore & replay[j].age < replay[k].age
          endexists;
 end;
 
@@ -592,126 +614,155 @@ begin
   end;
   undefine lookup;
   lookup.valid := false;
-  core_valid := false;
-  undefine core_kind;
-  undefine core_line;
+  drain := false;
+  stall := 0;
 end;
 
 -- ----------------------------------------------------------------------------
--- Environment: core and home, between clock edges
+-- Environment: home and fabric interface
 -- ----------------------------------------------------------------------------
-ruleset l : LineId; store : boolean do
-  rule "core offers a request"
-    !core_valid
-  ==>
-  begin
-    core_valid := true;
-    core_line := l;
-    if store then core_kind := OpStore; else core_kind := OpLoad; end;
+function SnoopAllowed(kind : 0..2; l : LineId) : boolean;
+begin
+  if kind = 0 then
+    return l = 0;
   end;
-end;
-
-ruleset l : LineId; op : SnpOp do
-  rule "home sends a snoop"
-    snoop[l].phase = SnoopFree & listed[l] & !HomeBusy(l)
-  ==>
-  begin
-    snoop[l].phase := SnoopArrived;
-    snoop[l].op := op;
-  end;
+  return snoop[l].phase = SnoopFree & listed[l] & !HomeBusy(l);
 end;
 
 -- The fabric interface sends when a credit is there and the line has no
--- queued invalidation.
-ruleset i : MshrId do
-  rule "send request"
-    mshr[i].phase = MshrPosted & !queued[mshr[i].line]
-  ==>
-  begin
+-- queued invalidation. At most one fabric event is taken per cycle.
+function HomeAllowed(e : HomeEvent; i : MshrId) : boolean;
+begin
+  switch e
+  case HomeNone:       return i = 0;
+  case SendRequest:    return mshr[i].phase = MshrPosted & !queued[mshr[i].line];
+  case HomeOpens:      return mshr[i].phase = MshrSent & snoop[mshr[i].line].phase = SnoopFree;
+  case GrantLow, GrantHigh:
+                       return mshr[i].phase = MshrOpen;
+  case SendCompAck:    return mshr[i].phase = MshrAck & !queued[mshr[i].line];
+  case SendEvictClean: return i = 0 & victim.phase = VicEvict & !queued[victim.line];
+  case SendWriteback:  return i = 0 & victim.phase = VicWb & !queued[victim.line];
+  case HomeWbAck:      return i = 0 & victim.phase = VicWbWait;
+  case SendWbData:     return i = 0 & victim.phase = VicWbData;
+  endswitch;
+end;
+
+-- while draining the home answers as soon as it can
+function HomeWork() : boolean;
+begin
+  return exists i : MshrId do
+           exists e : HomeEvent do
+             e != HomeNone & HomeAllowed(e, i)
+           endexists
+         endexists;
+end;
+
+procedure HomeStep(e : HomeEvent; i : MshrId);
+var way : Way;
+    g   : State;
+begin
+  switch e
+  case HomeNone:
+  case SendRequest:
     mshr[i].phase := MshrSent;
-  end;
-
-  rule "home opens the transaction"
-    mshr[i].phase = MshrSent & snoop[mshr[i].line].phase = SnoopFree
-  ==>
-  begin
+  case HomeOpens:
     mshr[i].phase := MshrOpen;
-  end;
-
-  ruleset g : State do
-    rule "home grants"
-      mshr[i].phase = MshrOpen
-      & ((mshr[i].kind = MissShared & (g = S | g = E))
-         | (mshr[i].kind != MissShared & (g = E | g = M)))
-    ==>
-    var way : Way;
-    begin
-      mshr[i].grant := g;
-      -- an Upgrade from a cache that lost the line is answered with data
-      mshr[i].upgrade_grant := mshr[i].kind = MissUpgrade
-                               & HitWay(core_tags, mshr[i].line, way)
-                               & !queued[mshr[i].line];
-      if mshr[i].upgrade_grant then
-        assert way = mshr[i].way "Upgrade line outside its reserved way";
-      end;
-      mshr[i].phase := MshrGranted;
-      listed[mshr[i].line] := true;
+  case GrantLow, GrantHigh:
+    -- ReadShared gets S or E, the others E or M
+    if mshr[i].kind = MissShared then
+      if e = GrantLow then g := S; else g := E; end;
+    else
+      if e = GrantLow then g := E; else g := M; end;
     end;
-  end;
-
-  rule "send CompAck"
-    mshr[i].phase = MshrAck & !queued[mshr[i].line]
-  ==>
-  begin
+    mshr[i].grant := g;
+    -- an Upgrade from a cache that lost the line is answered with data
+    mshr[i].upgrade_grant := mshr[i].kind = MissUpgrade
+                             & HitWay(core_tags, mshr[i].line, way)
+                             & !queued[mshr[i].line];
+    if mshr[i].upgrade_grant then
+      assert way = mshr[i].way "Upgrade line outside its reserved way";
+    end;
+    mshr[i].phase := MshrGranted;
+    listed[mshr[i].line] := true;
+  case SendCompAck:
     ClearMshr(i);
-  end;
-end;
-
-rule "send EvictClean"
-  victim.phase = VicEvict & !queued[victim.line]
-==>
-begin
-  listed[victim.line] := false;
-  ClearVictim();
-end;
-
-rule "send Writeback"
-  victim.phase = VicWb & !queued[victim.line]
-==>
-begin
-  victim.phase := VicWbWait;
-end;
-
-rule "home sends WbAck"
-  victim.phase = VicWbWait
-==>
-begin
-  victim.phase := VicWbData;
-end;
-
-rule "send writeback data"
-  victim.phase = VicWbData
-==>
-begin
-  listed[victim.line] := false;
-  ClearVictim();
+  case SendEvictClean:
+    listed[victim.line] := false;
+    ClearVictim();
+  case SendWriteback:
+    victim.phase := VicWbWait;
+  case HomeWbAck:
+    victim.phase := VicWbData;
+  case SendWbData:
+    listed[victim.line] := false;
+    ClearVictim();
+  endswitch;
 end;
 
 -- ----------------------------------------------------------------------------
 -- Clock edge
 -- ----------------------------------------------------------------------------
-rule "clock"
-  true
+-- ----------------------------------------------------------------------------
+-- Progress
+-- ----------------------------------------------------------------------------
+function Idle() : boolean;
+begin
+  return !p1.valid & !p2.valid & !p3.valid & !lookup.valid
+         & victim.phase = VicFree
+         & (forall i : MshrId do mshr[i].phase = MshrFree endforall)
+         & (forall k : Slot do replay[k].state = ReplayFree endforall)
+         & (forall l : LineId do !queued[l] & snoop[l].phase = SnoopFree endforall);
+end;
+
+function Snapshot() : Progress;
+var n : Progress;
+begin
+  n.replays := ReplayCount();
+  n.queued := QueuedCount();
+  n.mshrs := 0;
+  for i : MshrId do
+    if mshr[i].phase != MshrFree then n.mshrs := n.mshrs + 1; end;
+  end;
+  n.victim := victim.phase != VicFree;
+  n.snoops := 0;
+  for l : LineId do
+    if snoop[l].phase != SnoopFree then n.snoops := n.snoops + 1; end;
+  end;
+  return n;
+end;
+
+function Finished(b : Progress) : boolean;
+var n : Progress;
+begin
+  n := Snapshot();
+  return n.replays < b.replays | n.queued < b.queued | n.mshrs < b.mshrs
+         | (b.victim & !n.victim) | n.snoops < b.snoops;
+end;
+
+-- One clock edge: the home and the core act, then every stage advances.
+-- A core request that P0 does not take is dropped and offered again later.
+ruleset ck : 0..2; cl : LineId; sk : 0..2; sl : LineId; he : HomeEvent; hi : MshrId do
+rule "cycle"
+  (ck != 0 | cl = 0) & SnoopAllowed(sk, sl) & HomeAllowed(he, hi)
+  & (!drain | (ck = 0 & sk = 0 & !Idle() & (he != HomeNone | !HomeWork())))
 ==>
 var w      : TagWrite;
     x0     : Op;
     picked : boolean;
     k      : Slot;
-    drain  : boolean;
+    ready  : boolean;
     push   : boolean;
     victim0 : Victim;
     queued0 : array [LineId] of boolean;
+    before  : Progress;
 begin
+  before := Snapshot();
+  if sk != 0 then
+    snoop[sl].phase := SnoopArrived;
+    if sk = 1 then snoop[sl].op := SnpShared; else snoop[sl].op := SnpInv; end;
+  end;
+  HomeStep(he, hi);
+
   undefine w;
   w.valid := false;
   victim0 := victim;
@@ -754,17 +805,20 @@ begin
     end;
   end;
 
-  -- MSHR drain: CompAck once no served target is left
+  -- MSHR drain: CompAck once every target the grant can serve has passed
+  -- P3. Under an S grant only the loads ahead of the first store count,
+  -- because the loads behind it wait for the store and its Upgrade.
   for i : MshrId do
     if mshr[i].phase = MshrDrain then
-      drain := true;
+      ready := true;
       for j : Slot do
         if replay[j].state != ReplayFree & replay[j].line = mshr[i].line
-           & (replay[j].kind = OpLoad | mshr[i].grant != S) then
-          drain := false;
+           & (mshr[i].grant != S
+              | (replay[j].kind = OpLoad & !StoreAhead(j, mshr[i].line))) then
+          ready := false;
         end;
       end;
-      if drain then
+      if ready then
         mshr[i].phase := MshrAck;
       end;
     end;
@@ -813,17 +867,14 @@ begin
       picked := true;
     end;
   end;
-  if !picked & core_valid & ReplayFreeSlot(k) then
-    x0.kind := core_kind;
-    x0.line := core_line;
+  if !picked & ck != 0 & ReplayFreeSlot(k) then
+    if ck = 1 then x0.kind := OpLoad; else x0.kind := OpStore; end;
+    x0.line := cl;
     x0.slot := k;
     replay[k].state := ReplayPipe;
-    replay[k].kind := core_kind;
-    replay[k].line := core_line;
+    replay[k].kind := x0.kind;
+    replay[k].line := cl;
     replay[k].age := ReplayCount() - 1;
-    core_valid := false;
-    undefine core_kind;
-    undefine core_line;
     picked := true;
   end;
   for l : LineId do
@@ -863,6 +914,34 @@ begin
     snoop_tags := w.row;
   end;
   last_write := w;
+
+  -- while draining, some request, miss, victim, entry or snoop must finish
+  -- within STALL_LIMIT cycles
+  if drain then
+    if Finished(before) | he != HomeNone then
+      stall := 0;
+    else
+      assert stall < STALL_LIMIT "no progress while draining";
+      stall := stall + 1;
+    end;
+  end;
+end;
+end;
+
+rule "core and home stop"
+  !drain
+==>
+begin
+  drain := true;
+  stall := 0;
+end;
+
+rule "core and home resume"
+  drain & Idle()
+==>
+begin
+  drain := false;
+  stall := 0;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -899,10 +978,3 @@ invariant "one miss per line"
       | mshr[i].line != mshr[j].line
     endforall
   endforall;
-
-liveness "pipeline drains"
-  !core_valid & !p1.valid & !p2.valid & !p3.valid & !lookup.valid
-  & victim.phase = VicFree
-  & forall i : MshrId do mshr[i].phase = MshrFree endforall
-  & forall k : Slot do replay[k].state = ReplayFree endforall
-  & forall l : LineId do !queued[l] & snoop[l].phase = SnoopFree endforall;

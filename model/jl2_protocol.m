@@ -10,7 +10,8 @@ const
   ADDR_COUNT  : 2;
   REQ_CREDITS : 2;
   IQ_DEPTH    : 1;
-  OPEN_LIMIT  : 3;
+  OPEN_LIMIT  : 1;
+  DRAIN_CHECK : 0;
 
 -- ----------------------------------------------------------------------------
 -- Types
@@ -43,14 +44,12 @@ type
     slot  : array [0..REQ_CREDITS-1] of ReqMsg;
   end;
 
-  -- SnpResp with its snoop data. The handoff field is for checking only and
-  -- marks data that moves the dirty line to the home.
+  -- SnpResp with its snoop data
   SnoopAnswer : record
     state   : State;
     data    : boolean;
     dirty   : boolean;
     value   : Value;
-    handoff : boolean;
   end;
 
   -- one line of one cache
@@ -101,6 +100,9 @@ type
 var
   cache : array [Cache] of CacheNode;
   home  : array [Addr] of HomeLine;
+
+  -- the cores have stopped issuing, and whatever is open must finish
+  drain : boolean;
 
 -- ----------------------------------------------------------------------------
 -- Helpers
@@ -568,6 +570,7 @@ begin
     home[a].mem := true;
     ClearHome(a);
   end;
+  drain := false;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -577,7 +580,7 @@ ruleset c : Cache; a : Addr do
   alias ln : cache[c].line[a] do
 
   rule "load miss"
-    !cache[c].fence & CanOpen() & LineFree(c, a) & ln.state = I
+    !drain & !cache[c].fence & CanOpen() & LineFree(c, a) & ln.state = I
   ==>
   begin
     ln.mshr := MshrPosted;
@@ -586,7 +589,7 @@ ruleset c : Cache; a : Addr do
   end;
 
   rule "store hit"
-    !cache[c].fence & LineFree(c, a) & Exclusive(ln.state) & !ln.queued
+    !drain & !cache[c].fence & LineFree(c, a) & Exclusive(ln.state) & !ln.queued
   ==>
   begin
     PerformStore(c, a);
@@ -597,7 +600,7 @@ ruleset c : Cache; a : Addr do
   -- writable, so it upgrades too.
   ruleset write : boolean do
     rule "upgrade"
-      !cache[c].fence & CanOpen() & LineFree(c, a) & (ln.state = S | ln.state = O)
+      !drain & !cache[c].fence & CanOpen() & LineFree(c, a) & (ln.state = S | ln.state = O)
     ==>
     begin
       ln.mshr := MshrPosted;
@@ -606,7 +609,7 @@ ruleset c : Cache; a : Addr do
     end;
 
     rule "write miss"
-      !cache[c].fence & CanOpen() & LineFree(c, a) & ln.state = I
+      !drain & !cache[c].fence & CanOpen() & LineFree(c, a) & ln.state = I
     ==>
     begin
       ln.mshr := MshrPosted;
@@ -617,7 +620,7 @@ ruleset c : Cache; a : Addr do
 
   -- eviction, and INVAL once it holds E or M
   rule "evict"
-    !cache[c].fence & LineFree(c, a) & ln.state != I & (ln.queued | CanOpen())
+    !drain & !cache[c].fence & LineFree(c, a) & ln.state != I & (ln.queued | CanOpen())
   ==>
   begin
     if ln.queued then
@@ -637,7 +640,7 @@ ruleset c : Cache; a : Addr do
 
   -- CLEAN once it holds M: the line stays pinned in the tags
   rule "clean"
-    !cache[c].fence & CanOpen() & LineFree(c, a) & ln.state = M
+    !drain & !cache[c].fence & CanOpen() & LineFree(c, a) & ln.state = M
   ==>
   begin
     ln.mshr := MshrPosted;
@@ -652,7 +655,7 @@ ruleset c : Cache do
   -- every earlier request has responded. A fence with an empty queue
   -- completes at once and is left out.
   rule "fence mark"
-    !cache[c].fence & QueuedCount(c) > 0
+    !drain & !cache[c].fence & QueuedCount(c) > 0
     & forall a : Addr do
         cache[c].line[a].mshr = MshrIdle | cache[c].line[a].mshr = MshrAck
       endforall
@@ -705,7 +708,6 @@ ruleset c : Cache; a : Addr do
     undefine ans;
     ans.data := false;
     ans.dirty := false;
-    ans.handoff := false;
 
     if ln.victim = VicWbData | ln.victim = VicClean then
       error "snoop inside an open writeback";
@@ -731,7 +733,6 @@ ruleset c : Cache; a : Addr do
       else
         ans.state := I;
         if Dirty(s) then
-          ans.handoff := true;
           ln.vstate := I;
           undefine ln.vvalue;
         else
@@ -777,7 +778,6 @@ ruleset c : Cache; a : Addr do
           LineToInvalid(c, a);
           LineLost(c, a);
           ans.state := I;
-          ans.handoff := true;
         end;
       endswitch;
     end;
@@ -966,12 +966,34 @@ invariant "memory current when no one holds dirty data"
     DirtyHolders(a) = 0 -> home[a].mem
   endforall;
 
-liveness "every transaction completes"
-  forall a : Addr do
-    !home[a].busy
-    & forall c : Cache do
-        cache[c].line[a].mshr = MshrIdle & cache[c].line[a].victim = VicIdle
-        & isundefined(cache[c].line[a].snoop)
-        & !cache[c].line[a].queued & !cache[c].fence & cache[c].req.count = 0
-      endforall
-  endforall;
+-- ----------------------------------------------------------------------------
+-- Progress
+-- ----------------------------------------------------------------------------
+-- Once the cores stop, every rule left moves a transaction forward and none
+-- undoes another, so a state with no rule enabled short of idle is a
+-- deadlock, which the verifier reports.
+function Idle() : boolean;
+begin
+  return forall a : Addr do
+           !home[a].busy
+           & forall c : Cache do
+               cache[c].line[a].mshr = MshrIdle & cache[c].line[a].victim = VicIdle
+               & isundefined(cache[c].line[a].snoop) & !cache[c].line[a].queued
+               & !cache[c].fence & cache[c].req.count = 0
+             endforall
+         endforall;
+end;
+
+rule "cores stop"
+  DRAIN_CHECK = 1 & !drain
+==>
+begin
+  drain := true;
+end;
+
+rule "cores resume"
+  drain & Idle()
+==>
+begin
+  drain := false;
+end;

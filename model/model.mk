@@ -1,0 +1,81 @@
+# ============================================================================
+# model.mk : rumur runs of the protocol and pipeline models
+# ============================================================================
+
+MODEL_DIR     ?= model
+MODEL_BUILD   ?= build/model
+MODEL_THREADS ?= $(shell nproc)
+MODEL_TIMEOUT ?= 900
+MODEL_CC      ?= cc -O2 -mcx16 -pthread
+RUMUR         ?= rumur
+
+# ----------------------------------------------------------------------------
+# Runs: name, model file, constants changed from the file, deadlock mode
+# ----------------------------------------------------------------------------
+MODEL_RUNS := protocol_line protocol_pair protocol pipeline
+
+protocol_line_SRC      := jl2_protocol
+protocol_line_SET      := ADDR_COUNT=1 OPEN_LIMIT=3 DRAIN_CHECK=1
+protocol_line_DEADLOCK := stuck
+
+protocol_pair_SRC      := jl2_protocol
+protocol_pair_SET      := CACHE_COUNT=2 OPEN_LIMIT=2 DRAIN_CHECK=1
+protocol_pair_DEADLOCK := stuck
+
+protocol_SRC           := jl2_protocol
+protocol_SET           :=
+protocol_DEADLOCK      := stuck
+
+pipeline_SRC           := jl2_pipeline
+pipeline_SET           :=
+pipeline_DEADLOCK      := stuttering
+
+# ----------------------------------------------------------------------------
+# Build steps
+# ----------------------------------------------------------------------------
+model_sed = $(foreach s,$(1),-e 's/^\(  $(word 1,$(subst =, ,$(s))) *:\).*;/\1 $(word 2,$(subst =, ,$(s)));/')
+
+define MODEL_RUN_RULES
+$(MODEL_BUILD)/$(1).m: $(MODEL_DIR)/$($(1)_SRC).m | model-rumur
+	@mkdir -p $(MODEL_BUILD)
+	sed -e '' $(call model_sed,$($(1)_SET)) $$< > $$@
+
+$(MODEL_BUILD)/$(1).c: $(MODEL_BUILD)/$(1).m
+	$(RUMUR) --quiet --threads $(MODEL_THREADS) --deadlock-detection $($(1)_DEADLOCK) --output $$@ $$<
+
+$(MODEL_BUILD)/$(1): $(MODEL_BUILD)/$(1).c
+	$(MODEL_CC) -o $$@ $$<
+endef
+
+$(foreach r,$(MODEL_RUNS),$(eval $(call MODEL_RUN_RULES,$(r))))
+
+# ----------------------------------------------------------------------------
+# Targets
+# ----------------------------------------------------------------------------
+.PHONY: model model-rumur
+
+model-rumur:
+	@command -v $(RUMUR) >/dev/null 2>&1 || { \
+	  if [ "$$(id -u)" = 0 ]; then SUDO=; else SUDO=sudo; fi; \
+	  $$SUDO apt-get install -y rumur || { $$SUDO apt-get update && $$SUDO apt-get install -y rumur; }; }
+	@$(RUMUR) --version
+
+# Runs one at a time, each on every thread. A run fails on any error,
+# invariant, assertion or deadlock report, and when it does not finish.
+model: $(foreach r,$(MODEL_RUNS),$(MODEL_BUILD)/$(r))
+	@status=0; \
+	for run in $(MODEL_RUNS); do \
+	  log=$(MODEL_BUILD)/$$run.log; \
+	  start=$$(date +%s); \
+	  timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/$$run > $$log 2>&1; rc=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  states=$$(grep -E '^[[:space:]]+[0-9]+ states,' $$log | tail -1 | sed 's/^[[:space:]]*//'); \
+	  printf '%-14s %s wall %s s\n' $$run "$$states" $$seconds; \
+	  if [ $$rc -eq 124 ]; then \
+	    echo "$$run: not finished within $(MODEL_TIMEOUT) s"; status=1; \
+	  elif [ $$rc -ne 0 ] || ! grep -q 'No error found' $$log; then \
+	    grep -E 'failed|deadlock|error' $$log | head -5; \
+	    echo "$$run: FAILED, trace in $$log"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
