@@ -19,7 +19,8 @@
 //   A read never returns a value older than its cache saw before. SC
 //   success needs the reservation of the last LR and no write of another
 //   cache that started and ended between the LR response and the SC.
-//   Partial-word stores merge onto the newest accepted write of the word.
+//   A partial-word store merges onto every write that can come right
+//   before it, once all of those are known.
 
 #include <inttypes.h>
 #include <stdarg.h>
@@ -49,6 +50,7 @@ enum { ST_I, ST_S, ST_E, ST_O, ST_M };
 #define FENCE_HIST   64
 #define LINE_HIST    16
 #define MAX_REPORTS  40
+#define MAX_ALTS     7
 #define NEVER        INT64_MAX
 #define LONG_AGO     (INT64_MIN / 4)
 
@@ -129,6 +131,9 @@ typedef struct {
   int64_t  t_acc;
   int64_t  t_rsp;    // NEVER while pending
   uint64_t pred;     // AMO: gid of the write it follows
+  uint32_t mask;     // bytes written; a partial STORE is known once merged
+  int      nalt;     // merged STORE: further values it may hold
+  uint32_t alt[MAX_ALTS];
 } wrec_t;
 
 typedef struct {
@@ -252,6 +257,13 @@ static int bit_get(const uint64_t *set, int i) { return (set[i >> 6] >> (i & 63)
 static void bit_set(uint64_t *set, int i) { set[i >> 6] |= 1ULL << (i & 63); }
 static void bit_clr(uint64_t *set, int i) { set[i >> 6] &= ~(1ULL << (i & 63)); }
 
+static int wval_has(const wrec_t *x, uint32_t v) {
+  if (x->val == v) return 1;
+  for (int a = 0; a < x->nalt; a++)
+    if (x->alt[a] == v) return 1;
+  return 0;
+}
+
 static int slot_of(word_t *w, uint64_t gid) {
   if (!gid) return -1;
   for (int i = 0; i < w->n; i++)
@@ -366,8 +378,8 @@ static int word_order(word_t *w, int u, int v, const char *why) {
 
 // New write of a cache; its predecessors are every completed write and
 // every earlier write of the same cache
-static uint64_t write_new(uint64_t waddr, int cache, int64_t seq, int64_t t_acc, uint32_t val, int known,
-                          int cond) {
+static uint64_t write_new(uint64_t waddr, int cache, int64_t seq, int64_t t_acc, uint32_t val, uint32_t mask,
+                          int known, int cond) {
   word_t *w = word_get(waddr, 1);
   word_make_room(w);
   uint64_t preds[SET_WORDS] = {0};
@@ -380,6 +392,7 @@ static uint64_t write_new(uint64_t waddr, int cache, int64_t seq, int64_t t_acc,
   memset(&x, 0, sizeof(x));
   x.gid = next_gid++;
   x.val = val;
+  x.mask = mask;
   x.known = known;
   x.cond = cond;
   x.cache = cache;
@@ -397,14 +410,49 @@ static uint64_t write_new(uint64_t waddr, int cache, int64_t seq, int64_t t_acc,
   return x.gid;
 }
 
-// Newest accepted write of a word, the base of a partial-word merge
-static uint32_t word_newest(uint64_t waddr) {
-  word_t *w = word_get(waddr, 0);
-  if (!w || !w->n) return 0;
-  int best = 0;
-  for (int i = 1; i < w->n; i++)
-    if (w->w[i].t_acc >= w->w[best].t_acc && !w->w[i].cond && w->w[i].known) best = i;
-  return w->w[best].val;
+// Partial stores take their other bytes from the write right before them in
+// the order. Every write that may be that one (not known to follow the store
+// and with no write known to lie between) gives a possible value, so the
+// store waits until all of them are known.
+static void word_merge(word_t *w) {
+  int changed = 1;
+  while (changed) {
+    changed = 0;
+    for (int p = 0; p < w->n; p++) {
+      wrec_t *x = &w->w[p];
+      if (x->known || x->mask == 0xffffffffu) continue;
+      uint32_t vals[MAX_ALTS + 1];
+      int nv = 0, wait = 0, over = 0;
+      for (int b = 0; b < w->n && !wait; b++) {
+        if (b == p || bit_get(w->after[p], b)) continue;
+        int between = 0;
+        for (int m = 0; m < w->n && !between; m++) between = bit_get(w->after[b], m) && bit_get(w->after[m], p);
+        if (between) continue;
+        wrec_t *y = &w->w[b];
+        if (!y->known || y->cond) {
+          wait = 1;
+          break;
+        }
+        for (int a = 0; a <= y->nalt; a++) {
+          uint32_t v = ((a ? y->alt[a - 1] : y->val) & ~x->mask) | (x->val & x->mask);
+          int dup = 0;
+          for (int k = 0; k < nv; k++) dup |= vals[k] == v;
+          if (dup) continue;
+          if (nv == MAX_ALTS + 1) over = 1;
+          else vals[nv++] = v;
+        }
+      }
+      if (wait) continue;
+      if (!nv || over)
+        report("word 0x%" PRIx64 ": partial store (cache %d, acc %" PRId64 ") has %s", w->addr << 2, x->cache,
+               x->t_acc, nv ? "more possible values than the model keeps" : "no write before it");
+      if (nv) x->val = vals[0];
+      x->nalt = nv ? nv - 1 : 0;
+      for (int k = 1; k < nv; k++) x->alt[k - 1] = vals[k];
+      x->known = 1;
+      changed = 1;
+    }
+  }
 }
 
 // ============================================================================
@@ -442,7 +490,7 @@ static int read_check(rd_t *r, int final) {
   for (int i = 0; i < w->n; i++) {
     wrec_t *x = &w->w[i];
     if (x->gid != r->own_gid && (!x->known || (x->cond && x->t_rsp == NEVER))) open = 1;
-    if (!x->known || x->val != r->val || x->gid == r->own_gid) continue;
+    if (!x->known || !wval_has(x, r->val) || x->gid == r->own_gid) continue;
     if (x->cache == r->cache && x->seq > r->seq) continue;
     if (x->t_acc >= r->t_end) continue;
     cand[nc++] = i;
@@ -519,8 +567,12 @@ static int read_check(rd_t *r, int final) {
   }
   // Orders are inferred only from a value that exactly one write produced
   int same = 0;
-  for (int j = 0; j < w->n; j++) same += w->w[j].known && w->w[j].val == r->val && w->w[j].gid != r->own_gid;
+  for (int j = 0; j < w->n; j++) same += w->w[j].known && wval_has(&w->w[j], r->val) && w->w[j].gid != r->own_gid;
   if (goods > 1 || same > 1 || open) return 1;
+
+  // A merged store that several writes could precede now has one value
+  w->w[good].val = r->val;
+  w->w[good].nalt = 0;
 
   // Orders implied by the matching write
   uint64_t gid = w->w[good].gid;
@@ -692,6 +744,7 @@ void jl2_ref_seed_line(long long line, const svBitVecVal *data) {
     x.gid = next_gid++;
     x.val = bv_word(data, i);
     x.known = 1;
+    x.mask = 0xffffffffu;
     x.cache = -1;
     x.t_acc = LONG_AGO;
     x.t_rsp = LONG_AGO;
@@ -730,21 +783,17 @@ void jl2_ref_accept(int cache, int id, int op, long long addr_in, int size, cons
   switch (op) {
     case OP_STORE:
       for (int i = 0; i < 8; i++) {
-        uint32_t nib = (q->wstrb >> (4 * i)) & 0xf;
+        uint32_t nib = (q->wstrb >> (4 * i)) & 0xf, m = 0;
         if (!nib) continue;
-        uint32_t val = q->wdata[i];
-        if (nib != 0xf) {
-          uint32_t base = word_newest(beat_w + i), m = 0;
-          for (int b = 0; b < 4; b++)
-            if (nib & (1u << b)) m |= 0xffu << (8 * b);
-          val = (base & ~m) | (val & m);
-        }
-        q->wgid[i] = write_new(beat_w + i, cache, q->seq, cycle, val, 1, 0);
+        for (int b = 0; b < 4; b++)
+          if (nib & (1u << b)) m |= 0xffu << (8 * b);
+        q->wgid[i] = write_new(beat_w + i, cache, q->seq, cycle, q->wdata[i] & m, m, nib == 0xf, 0);
+        if (nib != 0xf) word_merge(word_get(beat_w + i, 0));
       }
       break;
     case OP_AMO:
       for (int i = 0; i < (size == 3 ? 2 : 1); i++)
-        q->wgid[lane + i] = write_new(beat_w + lane + i, cache, q->seq, cycle, 0, 0, 0);
+        q->wgid[lane + i] = write_new(beat_w + lane + i, cache, q->seq, cycle, 0, 0xffffffffu, 0, 0);
       stat_amos++;
       break;
     case OP_SC:
@@ -752,7 +801,7 @@ void jl2_ref_accept(int cache, int id, int op, long long addr_in, int size, cons
       q->sc_lr_seq = c->lr_seq;
       c->lr_valid = 0;
       for (int i = 0; i < (size == 3 ? 2 : 1); i++)
-        q->wgid[lane + i] = write_new(beat_w + lane + i, cache, q->seq, cycle, q->wdata[lane + i], 1, 1);
+        q->wgid[lane + i] = write_new(beat_w + lane + i, cache, q->seq, cycle, q->wdata[lane + i], 0xffffffffu, 1, 1);
       break;
     case OP_LR:
       c->lr_valid = 1;
@@ -783,6 +832,7 @@ static void write_done(uint64_t waddr, uint64_t gid, int64_t cycle, int keep, in
       w->w[k].val = val;
     }
   }
+  word_merge(w);
   defer_retry(w, 0);
 }
 
@@ -909,7 +959,7 @@ int jl2_ref_check_mem(long long line, const svBitVecVal *data, long long cycle) 
     int ok = 0;
     for (int k = 0; k < w->n && !ok; k++) {
       wrec_t *x = &w->w[k];
-      if (!x->known || x->cond || x->val != val) continue;
+      if (!x->known || x->cond || !wval_has(x, val)) continue;
       int last = 1;
       for (int j = 0; j < w->n; j++)
         if (bit_get(w->after[k], j) && w->w[j].t_rsp != NEVER) last = 0;
