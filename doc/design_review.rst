@@ -14,7 +14,9 @@ through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the budgets recomputed. Every fault shown with
 a failing case was fixed in the plan. The changes that followed got the same
 review (rows S1 to S6), and the Murphi models of the protocol and of the
-pipeline add their own findings (rows starting with M). Every finding is
+pipeline add their own findings (rows starting with M). Row P1 was found by
+reading the RTL against the specification and confirmed by simulation, and
+row V1 by a directed test. Every finding is
 listed below with its fix and the test or run that covers it.
 
 ==== ============================================ ======== ======================================== ==========================
@@ -74,14 +76,14 @@ R18  Per-MSHR store merge buffers exceeded the    minor    No per-MSHR merge buf
 S1   An Upgrade from S lost the dirty data of an  serious  UpgradeGrant carries E or M, and the     sys_upgrade_dirty_evict
      invalidated owner, because the dataless               home grants M when an invalidated owner
      grant was E                                           returned dirty data
-S2   A stale write-buffer entry drained over a    serious  Entries and in-flight merges of a {set,  test not yet written
+S2   A stale write-buffer entry drained over a    serious  Entries and in-flight merges of a {set,  review_wb_refill
      newly filled way                                      way} are killed when the line leaves or
                                                            the way is installed again
-S3   The L1 was never told that a line had been   serious  Line-loss notice port m_core_inv         snp_s_inv_queued,
-     invalidated                                                                                    evict_clean
+S3   The L1 was never told that a line had been   serious  Line-loss notice port m_core_inv         review_inv_notice,
+     invalidated                                                                                    snp_s_inv_queued
 S4   A polling core could read a queued stale     serious  A queued entry is promoted after 64      sys_poll_queued
      line for ever                                         cycles
-S5   Contending LR/SC loops could livelock        serious  After an LR grant, CompAck is held until test not yet written
+S5   Contending LR/SC loops could livelock        serious  After an LR grant, CompAck is held until review_lr_sc_progress
                                                            the SC, or for at most 64 cycles
 S6   Single-ported banks could not sustain        serious  Data banks are one-read one-write        hit_rate
      partial stores to different lines of one
@@ -96,4 +98,11 @@ M2   LOAD, STORE, LOAD to one line under an S     serious  CompAck waits only fo
 M3   With UpgradeGrant always E, PREFETCH_W on an serious  UpgradeGrant is M when the requester     make model (protocol
      O line with a sharer, then eviction, lost             held O or an invalidated owner returned  runs), directed test not
      the dirty data                                        dirty data (as S1)                       yet written
+V1   A 64-byte load miss waiting to install was   serious  An install that waits for response       review_inv_notice
+     starved by a stream of one-beat load hits,            slots keeps them from later core and
+     which took every freed response slot                  replay ops
+P1   CLEAN of every way of a set, then a miss to  serious  A request waiting for a free way is     clean_pin_set
+     the set: the ways stayed pinned until the             also woken when a victim slot frees,
+     CLEAN data left, and the miss waited for an           which releases a CLEAN pin
+     MSHR retire that never came (hang)
 ==== ============================================ ======== ======================================== ==========================
