@@ -272,8 +272,9 @@ module jl2_replay_q #(
                 ready_reg[i3] <= 1'b1;
               end
             end
+            // A CLEAN pin on a way goes with its victim slot, not with a retire
             WAIT_SET_FREE: begin
-              if (retire_valid) begin
+              if (retire_valid || vb_free_valid) begin
                 ready_reg[i3] <= 1'b1;
               end
             end

@@ -230,13 +230,21 @@ module jl2_req_pipe #(
   wire core_two = (core_creq_op == `JL2_OP_LOAD) && (core_creq_size == `JL2_SIZE_64);
   wire core_write = (core_creq_op == `JL2_OP_STORE) || (core_creq_op == `JL2_OP_AMO) ||
       (core_creq_op == `JL2_OP_SC);
-  wire core_ok = core_creq_valid && rq_rsv_ok && (core_two ? core_rsp_avail2 : core_rsp_avail1) &&
-      !(core_write && dc_wb_hold);
-
   wire inst_two = (mshr_inst_prim_op == `JL2_OP_LOAD) && mshr_inst_prim_size64;
   wire inst_ok = mshr_inst_valid &&
       (!mshr_inst_prim_valid || (inst_two ? core_rsp_avail2 : core_rsp_avail1)) &&
       !((mshr_inst_kind == `JL2_INST_FILL) && dc_wb_hold);
+
+  // An install that waits for response slots keeps them from later ops.
+  // Otherwise one-beat hits take every freed slot and a 64-byte primary
+  // never finds two.
+  wire inst_wait_rsp = mshr_inst_valid && mshr_inst_prim_valid &&
+      !(inst_two ? core_rsp_avail2 : core_rsp_avail1);
+  wire rsp_avail1_low = core_rsp_avail1 && !inst_wait_rsp;
+  wire rsp_avail2_low = core_rsp_avail2 && !inst_wait_rsp;
+
+  wire core_ok = core_creq_valid && rq_rsv_ok && (core_two ? rsp_avail2_low : rsp_avail1_low) &&
+      !(core_write && dc_wb_hold);
   wire aged_win = inst_ok && mshr_inst_aged && snp_op_valid && (aged_block_reg == 4'd0);
 
   wire sel_inst = aged_win || (!snp_op_valid && inst_ok);
@@ -870,7 +878,7 @@ module jl2_req_pipe #(
     begin
       case (kind)
         WAIT_DRAIN, WAIT_RETIRE: event_hit = retire_valid && (retire_idx == widx[MSHR_W-1:0]);
-        WAIT_SET_FREE:           event_hit = retire_valid;
+        WAIT_SET_FREE:           event_hit = retire_valid || free_valid;
         WAIT_VICTIM:             event_hit = free_valid && (free_idx == widx[VIC_W-1:0]);
         WAIT_IQ:                 event_hit = iq_event;
         default:                 event_hit = 1'b0;
@@ -1189,8 +1197,8 @@ module jl2_req_pipe #(
       .rsv_wdata     (core_creq_wdata),
       .rsv_wstrb     (core_creq_wstrb),
       .hold_write    (dc_wb_hold),
-      .rsp_avail1    (core_rsp_avail1),
-      .rsp_avail2    (core_rsp_avail2),
+      .rsp_avail1    (rsp_avail1_low),
+      .rsp_avail2    (rsp_avail2_low),
       .iss_valid     (rq_iss_valid),
       .iss_drain     (rq_iss_drain),
       .iss_idx       (rq_iss_idx),

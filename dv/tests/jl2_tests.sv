@@ -362,6 +362,8 @@ module jl2_tests #(
 `ifndef JL2_NO_SYSTEM_TESTS
   `include "tests_system.svh"
 `endif
+  `include "tests_review.svh"
+  `include "tests_model.svh"
 
   // ==========================================================================
   // Main
@@ -389,6 +391,8 @@ module jl2_tests #(
 `ifndef JL2_NO_SYSTEM_TESTS
     if (!test_found) run_system_test(test_name, found);
 `endif
+    if (!test_found && !found) run_review_test(test_name, found);
+    if (!test_found && !found) run_model_test(test_name, found);
     if (!test_found && !found) tb_error($sformatf("no test named '%s'", test_name));
     wait_quiet();
     test_ending = 1;

@@ -1146,3 +1146,29 @@ endtask
 `JL2_TEST(apb_err)
 `JL2_TEST(reset_mid)
 `JL2_TEST(reset_first)
+
+// CLEAN every way of one set with data credits held back, then a miss to the
+// set: the miss must complete once the Writeback data can leave
+task automatic t_clean_pin_set();
+  line_t d;
+  int tc[16];
+  int td;
+  core_result_t r;
+  cfg.timeout_cycles = 30000;
+  cfg.dat_credits = 0;
+  reset_system();
+  wait_ready();
+  d = line_at(WAYS + 1, 0);
+  for (int w = 0; w < WAYS; w++) store_line(0, line_at(w + 1, 0), {rand_beat(), rand_beat()});
+  for (int w = 0; w < WAYS; w++) nb_simple(0, `JL2_OP_CLEAN, addr_of(line_at(w + 1, 0), 0), tc[w]);
+  nb_load(0, addr_of(d, 0), 1'b0, td);
+  for (int w = 0; w < WAYS; w++) begin
+    wait_ticket(tc[w], r);
+    expect_ok(r.status, "clean");
+  end
+  wait_cycles(50);
+  for (int k = 0; k < 8; k++) home_give_credit(0, 2);
+  wait_ticket(td, r);
+  expect_ok(r.status, "load after the pinned set");
+endtask
+`JL2_TEST(clean_pin_set)
