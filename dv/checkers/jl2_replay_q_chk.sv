@@ -58,7 +58,7 @@ module jl2_replay_q_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (iss_grant && iss_token) |-> !token_busy_reg);
 
   a_token_fin :
-  assert property (@(posedge clk) disable iff (!rst_n) fin_token |-> token_busy_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) (fin_valid && fin_token) |-> token_busy_reg);
 
   // --------------------------------------------------------------------------
   // Every slot in the pipe comes back at P3, parking never fails
