@@ -14,9 +14,9 @@ through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the budgets recomputed. Every fault shown with
 a failing case was fixed in the plan. The changes that followed got the same
 review (rows S1 to S6), and the Murphi models of the protocol and of the
-pipeline add their own findings (rows starting with M). Row P1 was found by
+pipeline add their own findings (rows starting with M). Row L1 was found by
 reading the RTL against the specification and confirmed by simulation, and
-row V1 by a directed test. Every finding is
+row L2 by a directed test. Every finding is
 listed below with its fix and the test or run that covers it.
 
 ==== ============================================ ======== ======================================== ==========================
@@ -98,11 +98,11 @@ M2   LOAD, STORE, LOAD to one line under an S     serious  CompAck waits only fo
 M3   With UpgradeGrant always E, PREFETCH_W on an serious  UpgradeGrant is M when the requester     make model (protocol
      O line with a sharer, then eviction, lost             held O or an invalidated owner returned  runs), directed test not
      the dirty data                                        dirty data (as S1)                       yet written
-V1   A 64-byte load miss waiting to install was   serious  An install that waits for response       review_inv_notice
-     starved by a stream of one-beat load hits,            slots keeps them from later core and
-     which took every freed response slot                  replay ops
-P1   CLEAN of every way of a set, then a miss to  serious  A request waiting for a free way is     clean_pin_set
+L1   CLEAN of every way of a set, then a miss to  serious  A request waiting for a free way is      clean_pin_set
      the set: the ways stayed pinned until the             also woken when a victim slot frees,
      CLEAN data left, and the miss waited for an           which releases a CLEAN pin
      MSHR retire that never came (hang)
+L2   A 64-byte load miss waiting to install was   serious  An install that waits for response       review_inv_notice
+     starved by a stream of one-beat load hits,            slots keeps them from later core and
+     which took every freed response slot                  replay ops
 ==== ============================================ ======== ======================================== ==========================
