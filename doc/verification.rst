@@ -403,6 +403,28 @@ sys_sc_no_resv          SC without a reservation on I, S and O lines two (1)
                         sends nothing
 ======================= ============================================ ==================
 
+The directed tests below were added for later review findings and for the
+counterexamples of the Murphi models. They are listed in ``dv/tb/tests.list``.
+
+=========================== ======================================== ==================
+Test                        Shows                                    Build (seeds)
+=========================== ======================================== ==================
+clean_pin_set               CLEAN of every way of a set with data    one (1 2)
+                            credits held back, then a miss to the
+                            set completes
+review_wb_refill            A merged beat in the write buffer never  two (1 2 3 5),
+                            lands on a way evicted and refilled      four (4)
+review_inv_notice           A line-loss notice precedes the FENCE    two (1 2 3 5),
+                            response and every later response, for   four (4)
+                            SnpInv, capacity evictions and INVAL
+review_lr_sc_progress       Two caches in lock-step LR/SC loops both two (1 2 3),
+                            make progress, values checked            four (4)
+model_iq_victim_race        A SnpInv swept across the cycle its S    tiny (1 2 3)
+                            line moves to the victim buffer
+model_store_between_loads   LOAD, STORE, LOAD to one line under an S tiny (1 2 3),
+                            grant, CompAck before the Upgrade        two (1 2)
+=========================== ======================================== ==================
+
 Tests of the parameter range at its middle, of each cover point and of the
 formal properties are not yet written.
 
