@@ -108,9 +108,9 @@ The figures below were measured by `make test`, by the test named in each row.
   bound) are not written. The properties run only as bound SVA in Verilator.
 - The coverage target (90% of lines and branches) is not written.
 - Mutants are not run in CI. The table `dv/mutants/mutants.tsv` holds 30
-  deliberate test bugs. The last run of `make mutants` killed 6, left 15
-  alive and did not reach 9. Each row names one directed test, which is too
-  narrow, so the survivors still need tests that catch them.
+  deliberate test bugs. With `make mutants`, 17 are killed, 8 survive and 5
+  have not been run. The 8 survivors still need tests that catch them, or a
+  proof that they are equivalent.
 - `jl2_req_pipe.v` (1,300 lines, most of them ports, declarations and
   instance wiring), `jl2_snoop.v` and `jl2_fabric_if.v` pass the 600-line
   guide for one file.
