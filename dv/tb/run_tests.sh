@@ -8,8 +8,8 @@ out=$build/test
 mkdir -p "$out"
 rm -f "$out"/*.log "$out"/*.result
 
-lists="dv/tb/tests.list"
-[ -f dv/ref/tests.list ] && lists="$lists dv/ref/tests.list"
+# Test lists: the directed and system lists, then one list per topic
+lists="dv/tb/tests.list dv/ref/tests.list $(ls dv/tests/*.list 2>/dev/null | tr '\n' ' ')"
 # Jobs: config, test, seed and plusargs; a word starting with + on a list
 # line is a plusarg of that line's runs, and the test is named with it
 jobs=$(sed -e 's/#.*//' $lists | awk 'NF >= 3 {
@@ -54,5 +54,6 @@ while read -r cfg test seed args; do
     printf 'FAIL   %-7s %-28s seed %s  (%s)\n' "$cfg" "$test" "$seed" "$out/$cfg.$test.$seed.log"
   fi
 done <<< "$jobs"
-echo "$pass passed, $((fail + known_fail)) failed ($known_fail known)"
+[ $known_fail -gt 0 ] && echo "$known_fail of the failures are listed known issues"
+echo "$pass passed, $((fail + known_fail)) failed"
 [ $fail -eq 0 ]
