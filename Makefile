@@ -57,9 +57,10 @@ TB_DEFINES ?= $(if $(wildcard dv/tests/tests_system.svh),,+define+JL2_NO_SYSTEM_
 # Warnings of the testbench build are printed, lint covers the design. The
 # C++ of the model is compiled at -O1 and the run-once code at -O0, which
 # halves the build time of every configuration.
+OPT_MAKEFLAGS ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VFLAGS := --binary --timing -O2 --assert --x-assign unique --x-initial unique \
           --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-          --build-jobs $(BUILD_JOBS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+          --build-jobs $(BUILD_JOBS) -MAKEFLAGS "$(OPT_MAKEFLAGS)" \
           +incdir+rtl/include +incdir+dv/tests $(TB_DEFINES)
 
 tb_params = $(shell awk '$$1 == "$(1)" {for (i = 2; i <= NF; i++) printf "-G%s ", $$i}' dv/tb/configs.list)
