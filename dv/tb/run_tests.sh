@@ -4,12 +4,19 @@
 # ============================================================================
 set -u
 build=${1:-build}
-out=$build/test
+shift $(( $# > 0 ? 1 : 0 ))
+out=${TEST_OUT:-$build/test}
+jobs_max=${TEST_JOBS:-$(nproc)}
 mkdir -p "$out"
 rm -f "$out"/*.log "$out"/*.result
 
-# Test lists: the directed and system lists, then one list per topic
-lists="dv/tb/tests.list dv/ref/tests.list $(ls dv/tests/*.list 2>/dev/null | tr '\n' ' ')"
+# Test lists: the directed and system lists, then one list per topic. Lists
+# named *_long.list hold regression seeds and run only when given by name.
+if [ $# -gt 0 ]; then
+  lists="$*"
+else
+  lists="dv/tb/tests.list dv/ref/tests.list $(ls dv/tests/*.list 2>/dev/null | grep -v '_long\.list$' | tr '\n' ' ')"
+fi
 # Jobs: config, test, seed and plusargs; a word starting with + on a list
 # line is a plusarg of that line's runs, and the test is named with it
 jobs=$(sed -e 's/#.*//' $lists | awk 'NF >= 3 {
@@ -22,7 +29,7 @@ run_one() {
   shift 5
   local test=${name%%+*}
   local log=$out/$cfg.$name.$seed.log
-  timeout 600 "$build/tb/$cfg/Vjl2_tb_top" +TEST="$test" +SEED="$seed" \
+  timeout "${TEST_TIMEOUT:-600}" "$build/tb/$cfg/Vjl2_tb_top" +TEST="$test" +SEED="$seed" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" > "$log" 2>&1
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "^PASS $test\$" "$log"; then
@@ -32,7 +39,7 @@ run_one() {
   fi
 }
 export -f run_one
-echo "$jobs" | xargs -P "$(nproc)" -L 1 bash -c 'run_one "$@"' run_one "$out" "$build"
+echo "$jobs" | xargs -P "$jobs_max" -L 1 bash -c 'run_one "$@"' run_one "$out" "$build"
 
 # Summary, with the known failures that do not fail the target
 known=dv/tests/known_failures.txt
@@ -46,7 +53,7 @@ while read -r cfg test seed args; do
     pass=$((pass + 1))
     printf 'PASS   %-7s %-28s seed %s\n' "$cfg" "$test" "$seed"
   elif [ -f "$known" ] && sed -e 's/#.*//' "$known" | awk '{print $1}' |
-    grep -qx -e "$test" -e "$cfg/$test"; then
+    grep -qx -e "$test" -e "$cfg/$test" -e "$cfg/$test/$seed"; then
     known_fail=$((known_fail + 1))
     printf 'KNOWN  %-7s %-28s seed %s  (%s)\n' "$cfg" "$test" "$seed" "$out/$cfg.$test.$seed.log"
   else
