@@ -386,7 +386,7 @@ task automatic test_snoop_bound();
       while (!stop) begin
         int t;
         core_result_t r;
-        if (open_q.size() >= 24) wait_ticket(open_q.pop_front(), r);
+        if (open_q.size() >= MSHRS + 8) wait_ticket(open_q.pop_front(), r);
         nb_load(0, addr_of(line_at(20 + i / 64, 2 * (i % 64))), 1, t);
         open_q.push_back(t);
         i++;
