@@ -1,7 +1,7 @@
 # ============================================================================
 # regress.mk : long random seeds outside CI
 # ============================================================================
-REGRESS_LIST    ?= dv/tests/rand_long.list
+REGRESS_LIST    ?= $(wildcard dv/tests/*_long.list)
 REGRESS_JOBS    ?= 3
 REGRESS_TIMEOUT ?= 3600
 REGRESS_CONFIGS := $(shell sed -e 's/\#.*//' $(REGRESS_LIST) | awk 'NF {print $$1}' | sort -u)
