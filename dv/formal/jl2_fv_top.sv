@@ -1,0 +1,516 @@
+// ============================================================================
+// jl2_fv_top.sv : two caches and a two-line home for the proofs
+// ============================================================================
+`include "jl2_defs.vh"
+
+module jl2_fv_top (
+    input logic clk,
+
+    // Free core choices
+    input logic [1:0]       core_valid,
+    input logic [1:0][ 3:0] core_op,
+    input logic [1:0][ 1:0] core_id,
+    input logic [1:0]       core_line,
+    input logic [1:0][ 5:0] core_offset,
+    input logic [1:0][ 2:0] core_size,
+    input logic [1:0][ 1:0] core_data,
+    input logic [1:0][31:0] core_wstrb,
+    input logic [1:0][ 3:0] core_amo,
+    input logic [1:0]       core_ready,
+
+    // Free home choices
+    input logic            line_choice,
+    input logic [1:0][1:0] grant_data,
+    input logic [1:0][2:0] give_credit,
+    input logic [1:0][2:0] take_message,
+    input logic [1:0]      send_message,
+    input logic [1:0]      first_beat,
+    input logic [1:0]      grant_shared,
+    input logic [1:0]      probe_start,
+    input logic [1:0]      probe_target,
+    input logic [1:0]      probe_op,
+    input logic [3:0]      pick
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+  localparam int CAPACITY    = 256;
+  localparam int WAYS        = 2;
+  localparam int MSHRS       = 2;
+  localparam int IQ_DEPTH    = 2;
+  localparam int VICTIMS     = 2;
+  localparam int SNOOP_DEPTH = 2;
+  localparam int PADDR_WIDTH = 32;
+
+  localparam int SETS    = CAPACITY / (64 * WAYS);
+  localparam int SET_W   = 1;
+  localparam int LINE_W  = PADDR_WIDTH - 6;
+  localparam int TAG_W   = LINE_W - SET_W;
+  localparam int ENTRY_W = TAG_W + 3;
+
+  // ==========================================================================
+  // Reset and the two lines
+  // ==========================================================================
+  logic [1:0] reset_count = 2'd0;
+  wire        rst_n = reset_count == 2'd2;
+
+  always_ff @(posedge clk) if (!rst_n) reset_count <= reset_count + 2'd1;
+
+  // Line B shares the set of line A or takes the other set, chosen in reset
+  logic same_set;
+
+  always_ff @(posedge clk) if (!rst_n) same_set <= line_choice;
+
+  wire [LINE_W-1:0] line_a = '0;
+  wire [LINE_W-1:0] line_b = same_set ? LINE_W'(1 << SET_W) : LINE_W'(1);
+  wire [1:0][LINE_W-1:0] lines = {line_b, line_a};
+
+  // ==========================================================================
+  // Caches
+  // ==========================================================================
+  logic [1:0]                   m_req_valid, m_req_crd, m_req_retain;
+  logic [1:0][2:0]              m_req_op;
+  logic [1:0][5:0]              m_req_txn;
+  logic [1:0][LINE_W-1:0]       m_req_line;
+  logic [1:0]                   s_snp_valid, s_snp_crd, s_snp_op;
+  logic [1:0][7:0]              s_snp_txn;
+  logic [1:0][LINE_W-1:0]       s_snp_line;
+  logic [1:0]                   m_rsp_valid, m_rsp_crd, m_rsp_op, m_rsp_data, m_rsp_dirty;
+  logic [1:0][7:0]              m_rsp_txn;
+  logic [1:0][LINE_W-1:0]       m_rsp_line;
+  logic [1:0][2:0]              m_rsp_state;
+  logic [1:0]                   s_rsp_valid, s_rsp_crd, s_rsp_op;
+  logic [1:0][5:0]              s_rsp_txn;
+  logic [1:0][LINE_W-1:0]       s_rsp_line;
+  logic [1:0][2:0]              s_rsp_state;
+  logic [1:0]                   m_dat_valid, m_dat_crd, m_dat_kind, m_dat_beat;
+  logic [1:0][7:0]              m_dat_txn;
+  logic [1:0][LINE_W-1:0]       m_dat_line;
+  logic [1:0][2:0]              m_dat_state;
+  logic [1:0]                   s_dat_valid, s_dat_crd, s_dat_beat;
+  logic [1:0][5:0]              s_dat_txn;
+  logic [1:0][LINE_W-1:0]       s_dat_line;
+  logic [1:0][2:0]              s_dat_state;
+  logic [1:0]                   core_req_valid, core_req_ready, core_rsp_valid, core_rsp_ready;
+  logic [1:0]                   core_rsp_last;
+  logic [1:0][5:0]              core_rsp_id;
+
+  for (genvar c = 0; c < 2; c++) begin : g_cache
+    logic [            3:0] req_op;
+    logic [            5:0] req_id;
+    logic [PADDR_WIDTH-1:0] req_addr;
+    logic [            2:0] req_size;
+    logic [          255:0] req_wdata;
+    logic [           31:0] req_wstrb;
+    logic [            3:0] req_amo;
+
+    jl2_fv_core #(
+        .PADDR_WIDTH(PADDR_WIDTH)
+    ) u_core (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .line_a   (line_a),
+        .line_b   (line_b),
+        .req_valid(core_req_valid[c]),
+        .req_ready(core_req_ready[c]),
+        .req_op   (req_op),
+        .req_id   (req_id),
+        .req_addr (req_addr),
+        .req_size (req_size),
+        .req_wdata(req_wdata),
+        .req_wstrb(req_wstrb),
+        .req_amo  (req_amo),
+        .rsp_valid(core_rsp_valid[c]),
+        .rsp_ready(core_rsp_ready[c]),
+        .rsp_id   (core_rsp_id[c]),
+        .rsp_last (core_rsp_last[c]),
+        .free_valid    (core_valid[c]),
+        .free_op       (core_op[c]),
+        .free_id       (core_id[c]),
+        .free_line     (core_line[c]),
+        .free_offset   (core_offset[c]),
+        .free_size     (core_size[c]),
+        .free_data     (core_data[c]),
+        .free_wstrb    (core_wstrb[c]),
+        .free_amo      (core_amo[c]),
+        .free_rsp_ready(core_ready[c])
+    );
+
+    jl2_top #(
+        .CAPACITY   (CAPACITY),
+        .WAYS       (WAYS),
+        .MSHRS      (MSHRS),
+        .IQ_DEPTH   (IQ_DEPTH),
+        .VICTIMS    (VICTIMS),
+        .SNOOP_DEPTH(SNOOP_DEPTH),
+        .PADDR_WIDTH(PADDR_WIDTH)
+    ) u_l2 (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .cfg_node_id      (7'(c)),
+        .s_core_req_valid (core_req_valid[c]),
+        .s_core_req_ready (core_req_ready[c]),
+        .s_core_req_op    (req_op),
+        .s_core_req_id    (req_id),
+        .s_core_req_addr  (req_addr),
+        .s_core_req_size  (req_size),
+        .s_core_req_wdata (req_wdata),
+        .s_core_req_wstrb (req_wstrb),
+        .s_core_req_amo   (req_amo),
+        .s_core_rsp_valid (core_rsp_valid[c]),
+        .s_core_rsp_ready (core_rsp_ready[c]),
+        .s_core_rsp_id    (core_rsp_id[c]),
+        .s_core_rsp_status(),
+        .s_core_rsp_data  (),
+        .s_core_rsp_beat  (),
+        .s_core_rsp_last  (core_rsp_last[c]),
+        .m_core_inv_valid (),
+        .m_core_inv_line  (),
+        .m_req_valid      (m_req_valid[c]),
+        .m_req_crd        (m_req_crd[c]),
+        .m_req_op         (m_req_op[c]),
+        .m_req_txn        (m_req_txn[c]),
+        .m_req_line       (m_req_line[c]),
+        .m_req_src        (),
+        .m_req_retain     (m_req_retain[c]),
+        .s_snp_valid      (s_snp_valid[c]),
+        .s_snp_crd        (s_snp_crd[c]),
+        .s_snp_op         (s_snp_op[c]),
+        .s_snp_txn        (s_snp_txn[c]),
+        .s_snp_line       (s_snp_line[c]),
+        .m_rsp_valid      (m_rsp_valid[c]),
+        .m_rsp_crd        (m_rsp_crd[c]),
+        .m_rsp_op         (m_rsp_op[c]),
+        .m_rsp_txn        (m_rsp_txn[c]),
+        .m_rsp_line       (m_rsp_line[c]),
+        .m_rsp_src        (),
+        .m_rsp_state      (m_rsp_state[c]),
+        .m_rsp_data       (m_rsp_data[c]),
+        .m_rsp_dirty      (m_rsp_dirty[c]),
+        .s_rsp_valid      (s_rsp_valid[c]),
+        .s_rsp_crd        (s_rsp_crd[c]),
+        .s_rsp_op         (s_rsp_op[c]),
+        .s_rsp_txn        (s_rsp_txn[c]),
+        .s_rsp_line       (s_rsp_line[c]),
+        .s_rsp_state      (s_rsp_state[c]),
+        .m_dat_valid      (m_dat_valid[c]),
+        .m_dat_crd        (m_dat_crd[c]),
+        .m_dat_kind       (m_dat_kind[c]),
+        .m_dat_txn        (m_dat_txn[c]),
+        .m_dat_line       (m_dat_line[c]),
+        .m_dat_src        (),
+        .m_dat_state      (m_dat_state[c]),
+        .m_dat_beat       (m_dat_beat[c]),
+        .m_dat_data       (),
+        .s_dat_valid      (s_dat_valid[c]),
+        .s_dat_crd        (s_dat_crd[c]),
+        .s_dat_txn        (s_dat_txn[c]),
+        .s_dat_line       (s_dat_line[c]),
+        .s_dat_state      (s_dat_state[c]),
+        .s_dat_beat       (s_dat_beat[c]),
+        .s_dat_data       ({128{grant_data[c]}}),
+        .s_apb_psel       (1'b0),
+        .s_apb_penable    (1'b0),
+        .s_apb_pwrite     (1'b0),
+        .s_apb_paddr      (12'd0),
+        .s_apb_pwdata     (32'd0),
+        .s_apb_prdata     (),
+        .s_apb_pready     (),
+        .s_apb_pslverr    (),
+        .irq              ()
+    );
+  end
+
+  // ==========================================================================
+  // Home
+  // ==========================================================================
+  logic [1:0] req_idx, rsp_idx, dat_idx, snp_idx, hrsp_idx, hdat_idx;
+  logic [1:0] line_stray;
+  logic [1:0][1:0][1:0] dir_state;
+  logic [1:0] line_active, memory_write, stray_write;
+  logic home_error;
+
+  for (genvar c = 0; c < 2; c++) begin : g_map
+    assign req_idx[c] = m_req_line[c] == line_b;
+    assign rsp_idx[c] = m_rsp_line[c] == line_b;
+    assign dat_idx[c] = m_dat_line[c] == line_b;
+    assign line_stray[c] =
+        (m_req_valid[c] && m_req_line[c] != line_a && m_req_line[c] != line_b) ||
+        (m_rsp_valid[c] && m_rsp_line[c] != line_a && m_rsp_line[c] != line_b) ||
+        (m_dat_valid[c] && m_dat_line[c] != line_a && m_dat_line[c] != line_b);
+    assign s_snp_line[c] = lines[snp_idx[c]];
+    assign s_rsp_line[c] = lines[hrsp_idx[c]];
+    assign s_dat_line[c] = lines[hdat_idx[c]];
+  end
+
+  jl2_fv_home #(
+      .SNP_CREDITS(SNOOP_DEPTH),
+      .DAT_CREDITS(2 * MSHRS)
+  ) u_home (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .req_valid   (m_req_valid),
+      .req_op      (m_req_op),
+      .req_txn     (m_req_txn),
+      .req_idx     (req_idx),
+      .req_retain  (m_req_retain),
+      .req_crd     (m_req_crd),
+      .rsp_valid   (m_rsp_valid),
+      .rsp_op      (m_rsp_op),
+      .rsp_txn     (m_rsp_txn),
+      .rsp_idx     (rsp_idx),
+      .rsp_state   (m_rsp_state),
+      .rsp_data    (m_rsp_data),
+      .rsp_dirty   (m_rsp_dirty),
+      .rsp_crd     (m_rsp_crd),
+      .dat_valid   (m_dat_valid),
+      .dat_kind    (m_dat_kind),
+      .dat_txn     (m_dat_txn),
+      .dat_idx     (dat_idx),
+      .dat_state   (m_dat_state),
+      .dat_crd     (m_dat_crd),
+      .snp_valid   (s_snp_valid),
+      .snp_op      (s_snp_op),
+      .snp_txn     (s_snp_txn),
+      .snp_idx     (snp_idx),
+      .snp_crd     (s_snp_crd),
+      .hrsp_valid  (s_rsp_valid),
+      .hrsp_op     (s_rsp_op),
+      .hrsp_txn    (s_rsp_txn),
+      .hrsp_idx    (hrsp_idx),
+      .hrsp_state  (s_rsp_state),
+      .hrsp_crd    (s_rsp_crd),
+      .hdat_valid  (s_dat_valid),
+      .hdat_txn    (s_dat_txn),
+      .hdat_idx    (hdat_idx),
+      .hdat_state  (s_dat_state),
+      .hdat_beat   (s_dat_beat),
+      .hdat_crd    (s_dat_crd),
+      .give_credit (give_credit),
+      .take_message(take_message),
+      .send_message(send_message),
+      .first_beat  (first_beat),
+      .grant_shared(grant_shared),
+      .probe_start (probe_start),
+      .probe_target(probe_target),
+      .probe_op    (probe_op),
+      .pick        (pick),
+      .dir_state   (dir_state),
+      .line_active (line_active),
+      .memory_write(memory_write),
+      .stray_write (stray_write),
+      .home_error  (home_error)
+  );
+
+  // ==========================================================================
+  // Line state inside each cache
+  // ==========================================================================
+  // tag_state is the core tag copy, victim_state the victim entries that
+  // answer snoops, queued an invalidation-queue entry for the line.
+  logic [1:0][1:0][2:0] tag_state;
+  logic [1:0][1:0][2:0] victim_state;
+  logic [1:0][1:0]      queued;
+  logic [1:0][1:0]      dirty_held;
+  logic [1:0][1:0]      entries_busy;
+  logic [1:0][1:0]      two_ways;
+  logic [1:0][1:0]      tags_and_victim;
+
+  function automatic logic is_owner(input logic [2:0] state);
+    return state == `JL2_ST_E || state == `JL2_ST_O || state == `JL2_ST_M;
+  endfunction
+
+  function automatic logic is_unique(input logic [2:0] state);
+    return state == `JL2_ST_E || state == `JL2_ST_M;
+  endfunction
+
+  function automatic logic is_dirty(input logic [2:0] state);
+    return state == `JL2_ST_O || state == `JL2_ST_M;
+  endfunction
+
+  for (genvar c = 0; c < 2; c++) begin : g_view
+    for (genvar l = 0; l < 2; l++) begin : g_line
+      wire [LINE_W-1:0] line = lines[l];
+      wire [ENTRY_W*WAYS-1:0] row =
+          g_cache[c].u_l2.u_tag_array.u_core_tags.g_flop.mem[line[SET_W-1:0]];
+      logic [MSHRS-1:0] mshr_busy;
+      logic [SNOOP_DEPTH-1:0] snoop_busy;
+
+      always_comb begin
+        tag_state[c][l] = `JL2_ST_I;
+        two_ways[c][l] = 1'b0;
+        for (int w = 0; w < WAYS; w++) begin
+          if (row[w*ENTRY_W+3+:TAG_W] == line[LINE_W-1:SET_W] && row[w*ENTRY_W+:3] != `JL2_ST_I) begin
+            if (tag_state[c][l] != `JL2_ST_I) two_ways[c][l] = 1'b1;
+            tag_state[c][l] = row[w*ENTRY_W+:3];
+          end
+        end
+
+        victim_state[c][l] = `JL2_ST_I;
+        dirty_held[c][l] = is_dirty(tag_state[c][l]);
+        entries_busy[c][l] = 1'b0;
+        for (int v = 0; v < VICTIMS; v++) begin
+          if (g_cache[c].u_l2.vb_valid_vec[v] &&
+              g_cache[c].u_l2.vb_line_flat[v*LINE_W+:LINE_W] == line &&
+              g_cache[c].u_l2.vb_state_flat[v*3+:3] != `JL2_ST_I)
+            victim_state[c][l] = g_cache[c].u_l2.vb_state_flat[v*3+:3];
+          if (g_cache[c].u_l2.u_victim_buf.busy_reg[v] &&
+              g_cache[c].u_l2.u_victim_buf.line_reg[v] == line) begin
+            entries_busy[c][l] = 1'b1;
+            if (g_cache[c].u_l2.u_victim_buf.kind_reg[v] != 2'd1 &&
+                g_cache[c].u_l2.u_victim_buf.phase_reg[v] != 3'd4 &&
+                is_dirty(g_cache[c].u_l2.u_victim_buf.state_reg[v]))
+              dirty_held[c][l] = 1'b1;
+          end
+        end
+
+        tags_and_victim[c][l] = tag_state[c][l] != `JL2_ST_I && victim_state[c][l] != `JL2_ST_I;
+
+        queued[c][l] = 1'b0;
+        for (int q = 0; q < IQ_DEPTH; q++)
+        if (g_cache[c].u_l2.iq_valid_vec[q] &&
+            g_cache[c].u_l2.iq_line_flat[q*LINE_W+:LINE_W] == line)
+          queued[c][l] = 1'b1;
+
+        if (|mshr_busy || |snoop_busy) entries_busy[c][l] = 1'b1;
+      end
+
+      for (genvar m = 0; m < MSHRS; m++) begin : g_mshr
+        assign mshr_busy[m] = g_cache[c].u_l2.u_mshr.g_entry[m].u_entry.valid_reg &&
+            g_cache[c].u_l2.u_mshr.g_entry[m].u_entry.line_reg == line;
+      end
+
+      for (genvar s = 0; s < SNOOP_DEPTH; s++) begin : g_snoop
+        assign snoop_busy[s] = g_cache[c].u_l2.u_snoop.ent_state_reg[s*3+:3] != 3'd0 &&
+            g_cache[c].u_l2.u_snoop.ent_line_reg[s*LINE_W+:LINE_W] == line;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Helper registers
+  // ==========================================================================
+  // Memory is stale from the first M or O copy of a line until the home
+  // writes it.
+  logic [1:0] stale_reg;
+  logic [1:0] write_unneeded_reg;
+  logic [1:0][IQ_DEPTH-1:0] iq_valid_reg;
+  logic [1:0][IQ_DEPTH*LINE_W-1:0] iq_line_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stale_reg          <= '0;
+      write_unneeded_reg <= '0;
+      iq_valid_reg       <= '0;
+      iq_line_reg        <= '0;
+    end else begin
+      for (int l = 0; l < 2; l++) begin
+        stale_reg[l] <= (stale_reg[l] && !memory_write[l]) || dirty_held[0][l] ||
+            dirty_held[1][l];
+        write_unneeded_reg[l] <= memory_write[l] && !stale_reg[l];
+      end
+      iq_valid_reg <= {g_cache[1].u_l2.iq_valid_vec, g_cache[0].u_l2.iq_valid_vec};
+      iq_line_reg  <= {g_cache[1].u_l2.iq_line_flat, g_cache[0].u_l2.iq_line_flat};
+    end
+  end
+
+  // Quiet: no home transaction, message or busy entry names the line
+  logic [1:0] quiet;
+  always_comb begin
+    for (int l = 0; l < 2; l++)
+    quiet[l] = !line_active[l] && !entries_busy[0][l] && !entries_busy[1][l];
+  end
+
+  // ==========================================================================
+  // Single ownership
+  // ==========================================================================
+  // A queued line counts as I, also in a victim entry. Within one cache a
+  // line sits in one way, and never in the tags and a victim entry at once.
+  logic [1:0][1:0][2:0] line_state;
+  logic [1:0][1:0] own, excl, shared;
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      for (int l = 0; l < 2; l++) begin
+        line_state[c][l] = (tag_state[c][l] != `JL2_ST_I) ? tag_state[c][l] : victim_state[c][l];
+        if (queued[c][l]) line_state[c][l] = `JL2_ST_I;
+        own[c][l] = is_owner(line_state[c][l]);
+        excl[c][l] = is_unique(line_state[c][l]);
+        shared[c][l] = line_state[c][l] == `JL2_ST_S;
+      end
+    end
+  end
+
+  wire single_owner = !(own[0][0] && own[1][0]) && !(own[0][1] && own[1][1]) &&
+      !(excl[0][0] && shared[1][0]) && !(excl[1][0] && shared[0][0]) &&
+      !(excl[0][1] && shared[1][1]) && !(excl[1][1] && shared[0][1]) &&
+      !(|two_ways) && !(|tags_and_victim);
+
+  // ==========================================================================
+  // Dirty data kept exactly once
+  // ==========================================================================
+  // Dropped: a quiet line with stale memory has no M or O copy left.
+  // Twice: memory written when it was not stale, dirty Writeback data from a
+  // cache that no longer owns the line, or two M or O copies at once.
+  wire dirty_once =
+      !(quiet[0] && stale_reg[0] && !dirty_held[0][0] && !dirty_held[1][0]) &&
+      !(quiet[1] && stale_reg[1] && !dirty_held[0][1] && !dirty_held[1][1]) &&
+      !(|write_unneeded_reg) && !(|stray_write) &&
+      !(dirty_held[0][0] && dirty_held[1][0]) &&
+      !(dirty_held[0][1] && dirty_held[1][1]);
+
+  // ==========================================================================
+  // No message for a queued line
+  // ==========================================================================
+  // Link outputs are registered, so a message in cycle t was chosen against
+  // the queue of cycle t-1.
+  function automatic logic was_queued(input int c, input logic [LINE_W-1:0] line);
+    logic hit;
+    hit = 1'b0;
+    for (int q = 0; q < IQ_DEPTH; q++)
+    if (iq_valid_reg[c][q] && iq_line_reg[c][q*LINE_W+:LINE_W] == line) hit = 1'b1;
+    return hit;
+  endfunction
+
+  logic [1:0] queued_message;
+  always_comb begin
+    for (int c = 0; c < 2; c++)
+    queued_message[c] = (m_req_valid[c] && was_queued(c, m_req_line[c])) ||
+        (m_rsp_valid[c] && m_rsp_op[c] == `JL2_MRSP_COMPACK && was_queued(c, m_rsp_line[c])) ||
+        (m_dat_valid[c] && m_dat_kind[c] == `JL2_MDAT_WB && was_queued(c, m_dat_line[c]));
+  end
+
+  wire queued_silent = !(|queued_message);
+
+  // ==========================================================================
+  // Checks
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      // The MSHR retire bound is the bound checker jl2_retire_chk
+`ifdef FV_HOME
+      a_home_rules : assert (!home_error && !(|line_stray));
+`endif
+`ifdef FV_OWN
+      a_single_owner : assert (single_owner);
+`endif
+`ifdef FV_DIRTY
+      a_dirty_once : assert (dirty_once);
+`endif
+`ifdef FV_QUEUED
+      a_queued_silent : assert (queued_silent);
+`endif
+`ifdef FV_COVER
+      c_ready : cover (core_req_ready[0]);
+      c_accept : cover (core_req_valid[0] && core_req_ready[0]);
+      c_request : cover (m_req_valid[0]);
+      c_grant : cover (s_dat_valid[0]);
+      c_response : cover (core_rsp_valid[0]);
+      c_grant_m : cover (s_dat_valid[1] && s_dat_state[1] == `JL2_ST_M);
+      c_writeback : cover (|memory_write);
+      c_queued : cover (|queued);
+      c_snp_dirty : cover (m_rsp_valid[0] && m_rsp_dirty[0]);
+`endif
+    end
+  end
+
+endmodule
