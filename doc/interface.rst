@@ -509,6 +509,13 @@ transaction ends when the cache sends CompAck, a Writeback when its last data
 beat is sent, and an EvictClean when it is sent. A miss on a line that waits
 in the victim buffer is held until that entry frees.
 
+Once an MSHR has taken the last message of its grant (the second data beat,
+the UpgradeGrant, or the WbAck of a CLEAN), it sends its CompAck and retires,
+or sends its next request, within 115 + 9 × MSHRS cycles (133 in the formal
+build). Cycles in which a core response waits for ``s_core_rsp_ready``,
+``m_rsp`` has no credit, or a SnpResp is sent on ``m_rsp`` are not counted.
+The bound contains the 64-cycle CompAck hold after an LR (section 8).
+
 The messages, their senders and their causes are listed below.
 
 =============== ============ ========================================================
