@@ -115,3 +115,4 @@ clean:
 
 -include model/model.mk
 include dv/regress.mk
+include dv/formal/formal.mk
