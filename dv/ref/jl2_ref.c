@@ -947,10 +947,7 @@ int jl2_ref_respond(int cache, int id, int status, int beat, int last, const svB
 
 // Memory after every cache wrote its lines back: each word holds a write with
 // no known successor, not older than any value read
-int jl2_ref_check_mem(long long line, const svBitVecVal *data, long long cycle) {
-  int before = errors;
-  now_cycle = cycle;
-  defer_retry(NULL, 1);
+static void mem_words(long long line, const svBitVecVal *data) {
   for (int i = 0; i < 16; i++) {
     uint64_t waddr = ((uint64_t)line << 4) + i;
     word_t *w = word_get(waddr, 0);
@@ -977,6 +974,26 @@ int jl2_ref_check_mem(long long line, const svBitVecVal *data, long long cycle) 
     }
     stat_mem++;
   }
+}
+
+int jl2_ref_check_mem(long long line, const svBitVecVal *data, long long cycle) {
+  int before = errors;
+  now_cycle = cycle;
+  defer_retry(NULL, 1);
+  mem_words(line, data);
+  return errors - before;
+}
+
+// The same check in the middle of a run, for a line with no request open in
+// any cache. Only the reads of this line are settled.
+int jl2_ref_check_mem_line(long long line, const svBitVecVal *data, long long cycle) {
+  int before = errors;
+  now_cycle = cycle;
+  for (int i = 0; i < 16; i++) {
+    word_t *w = word_get(((uint64_t)line << 4) + i, 0);
+    if (w) defer_retry(w, 1);
+  }
+  mem_words(line, data);
   return errors - before;
 }
 
@@ -1225,6 +1242,47 @@ void jl2_coh_queue(int handle, long long cycle, const svBitVecVal *valid, const 
 }
 
 void jl2_coh_tick(long long cycle) { coh_advance(cycle); }
+
+// State of one line in the cache of a node as the monitors saw it last, tag
+// writes of the current cycle included. Bits [2:0] hold the state of the
+// tags, or of the victim entry when the tags miss, and bits 3, 4 and 5 are
+// set when the line is in the tags, the victim buffer and the invalidation
+// queue. A queued line keeps its tag state here. -1 for an unknown node.
+int jl2_coh_line_state(int node, long long line_in) {
+  uint64_t line = (uint64_t)line_in;
+  for (int c = 0; c < coh_n; c++) {
+    coh_t *h = &coh[c];
+    if (h->node != node || !(h->kinds & 1)) continue;
+    uint64_t set = line & ((1ULL << h->set_w) - 1);
+    int last = -1, st = ST_I, where = 0;
+    for (int p = 0; p < h->pend_n; p++)
+      if ((uint64_t)h->pend_set[p] == set) last = p;
+    for (int w = 0; w < h->ways; w++) {
+      uint64_t l;
+      int s;
+      if (last >= 0) {
+        l = h->pend_line[(size_t)last * h->ways + w];
+        s = h->pend_state[(size_t)last * h->ways + w];
+      } else {
+        l = h->tag_line[set * h->ways + w];
+        s = h->tag_state[set * h->ways + w];
+      }
+      if (s != ST_I && l == line) {
+        st = s;
+        where |= 1;
+      }
+    }
+    for (int v = 0; v < COH_VICTIMS; v++)
+      if ((h->vb_valid >> v & 1) && h->vb_line[v] == line && h->vb_state[v] != ST_I) {
+        if (!(where & 1)) st = h->vb_state[v];
+        where |= 2;
+      }
+    for (int q = 0; q < COH_IQ; q++)
+      if ((h->iq_valid >> q & 1) && h->iq_line[q] == line) where |= 4;
+    return st | (where << 3);
+  }
+  return -1;
+}
 
 int jl2_coh_finish(long long cycle) {
   static int finished;

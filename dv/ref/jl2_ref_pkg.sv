@@ -38,6 +38,11 @@ package jl2_ref_pkg;
     input bit [511:0] data,
     input longint cycle
   );
+  import "DPI-C" function int jl2_ref_check_mem_line(
+    input longint line,
+    input bit [511:0] data,
+    input longint cycle
+  );
   import "DPI-C" function int jl2_ref_finish(input longint cycle);
   import "DPI-C" function int jl2_ref_errors();
   import "DPI-C" function longint jl2_ref_stat(input int which);
@@ -77,6 +82,10 @@ package jl2_ref_pkg;
     input bit     [ 31:0] valid,
     input bit     [511:0] line_flat,
     input int             depth
+  );
+  import "DPI-C" function int jl2_coh_line_state(
+    input int     node,
+    input longint line
   );
   import "DPI-C" function int jl2_coh_finish(input longint cycle);
   import "DPI-C" function int jl2_coh_errors();
