@@ -575,6 +575,19 @@ module jl2_home (
       end
 
       T_GRANT: begin
+        // A test can ask for a grant in S to a request that needs E or M,
+        // which the cache must refuse. The directory is left as it was.
+        if (bad_grant && bad_grant_line == line && (t.dataless || t.as_unique)) begin
+          if (t.dataless) send_hrsp(t.cache, `JL2_SRSP_UPGGRANT, int'(t.req.txn), line, `JL2_ST_S);
+          else begin
+            if (!t.have_data) t.data = mem_read(line);
+            send_grant_data(t.cache, t, `JL2_ST_S);
+          end
+          bad_grants++;
+          t.granted = 1;
+          act[line] = t;
+          return;
+        end
         if (t.dataless) begin
           state = (t.was_owner || t.dirty_seen) ? `JL2_ST_M : `JL2_ST_E;
           send_hrsp(t.cache, `JL2_SRSP_UPGGRANT, int'(t.req.txn), line, state);
@@ -675,6 +688,14 @@ module jl2_home (
             m.beat  = cmd.beat;
             m.data  = cmd.data;
             hdat_outq[cmd.cache].push_back(m);
+            hcmd_results[cmd.ticket].done = 1;
+          end
+          HCMD_LEND: begin
+            case (cmd.txn)
+              0: snp_credit[cmd.cache]++;
+              1: hrsp_credit[cmd.cache]++;
+              default: hdat_credit[cmd.cache]++;
+            endcase
             hcmd_results[cmd.ticket].done = 1;
           end
           default: begin
@@ -778,6 +799,14 @@ module jl2_home (
 
   function automatic bit hold();
     return cfg.crd_hold_pct > 0 && ($urandom % 100) < cfg.crd_hold_pct;
+  endfunction
+
+  // No request, transaction or probe of the line left at the home
+  function automatic bit line_idle(line_t line);
+    if (act.exists(line)) return 1'b0;
+    foreach (reqq[i]) if (reqq[i].msg.line == line) return 1'b0;
+    foreach (probeq[i]) if (probeq[i].line == line) return 1'b0;
+    return 1'b1;
   endfunction
 
   // Work still open, for tests waiting on quiescence

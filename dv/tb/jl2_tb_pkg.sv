@@ -256,7 +256,8 @@ package jl2_tb_pkg;
     HCMD_PROBE,  // send a snoop outside the directory protocol and wait for its answer
     HCMD_RSP,    // send a raw UpgradeGrant or WbAck
     HCMD_DAT,    // send a raw grant data beat
-    HCMD_CREDIT  // send one extra credit on a cache's outbound link (0 req, 1 rsp, 2 dat)
+    HCMD_CREDIT,  // send one extra credit on a cache's outbound link (0 req, 1 rsp, 2 dat)
+    HCMD_LEND     // count one inbound credit (0 snp, 1 rsp, 2 dat) the cache never returned
   } hcmd_kind_t;
 
   typedef struct {
@@ -283,6 +284,16 @@ package jl2_tb_pkg;
 
   hcmd_t hcmd_q[$];
   hcmd_result_t hcmd_results[int];
+
+  // P0 grants counted by jl2_arb_cnt_chk, per cache
+  int arb_installs[MAX_CACHES];
+  int arb_aged_installs[MAX_CACHES];
+  int arb_snoop_ops[MAX_CACHES];
+
+  // Grants in S to ReadUnique and Upgrade of one line, while set
+  bit bad_grant;
+  line_t bad_grant_line;
+  int bad_grants;
 
   // ==========================================================================
   // Error accounting
