@@ -5,11 +5,18 @@
 set -u
 build=${1:-build}
 out=$build/test
+[ "${REGRESS:-0}" = 1 ] && out=$build/regress
 mkdir -p "$out"
 rm -f "$out"/*.log "$out"/*.result
 
-# Test lists: the directed and system lists, then one list per topic
-lists="dv/tb/tests.list dv/ref/tests.list $(ls dv/tests/*.list 2>/dev/null | tr '\n' ' ')"
+# Test lists: the directed and system lists, then one list per topic. Lists
+# named *_long.list hold the long seeds, which only REGRESS=1 runs.
+if [ "${REGRESS:-0}" = 1 ]; then
+  lists=$(ls dv/tests/*_long.list 2>/dev/null | tr '\n' ' ')
+else
+  lists="dv/tb/tests.list dv/ref/tests.list $(ls dv/tests/*.list 2>/dev/null | grep -v '_long\.list$' | tr '\n' ' ')"
+fi
+[ -z "${lists// /}" ] && { echo "no test lists found"; exit 1; }
 # Jobs: config, test, seed and plusargs; a word starting with + on a list
 # line is a plusarg of that line's runs, and the test is named with it
 jobs=$(sed -e 's/#.*//' $lists | awk 'NF >= 3 {
