@@ -19,6 +19,7 @@ module jl2_arb_cnt_chk (
       if (mshr_inst_grant && snp_op_valid && !snp_op_grant) arb_aged_installs[node]++;
       if (mshr_inst_grant) arb_installs[node]++;
       if (snp_op_grant) arb_snoop_ops[node]++;
+      if (snp_op_valid) arb_snoop_waits[node]++;
     end
   end
 

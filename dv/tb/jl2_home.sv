@@ -575,7 +575,7 @@ module jl2_home (
       end
 
       T_GRANT: begin
-        // A test can ask for a grant in S to a request that needs E or M,
+        // A test can ask for one grant in S to a request that needs E or M,
         // which the cache must refuse. The directory is left as it was.
         if (bad_grant && bad_grant_line == line && (t.dataless || t.as_unique)) begin
           if (t.dataless) send_hrsp(t.cache, `JL2_SRSP_UPGGRANT, int'(t.req.txn), line, `JL2_ST_S);
@@ -584,6 +584,7 @@ module jl2_home (
             send_grant_data(t.cache, t, `JL2_ST_S);
           end
           bad_grants++;
+          bad_grant = 0;
           t.granted = 1;
           act[line] = t;
           return;

@@ -289,8 +289,9 @@ package jl2_tb_pkg;
   int arb_installs[MAX_CACHES];
   int arb_aged_installs[MAX_CACHES];
   int arb_snoop_ops[MAX_CACHES];
+  int arb_snoop_waits[MAX_CACHES];
 
-  // Grants in S to ReadUnique and Upgrade of one line, while set
+  // One grant in S to a ReadUnique or Upgrade of a line, once set
   bit bad_grant;
   line_t bad_grant_line;
   int bad_grants;
