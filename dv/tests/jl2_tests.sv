@@ -364,6 +364,7 @@ module jl2_tests #(
 `endif
   `include "tests_review.svh"
   `include "tests_model.svh"
+  `include "tests_maint.svh"
 
   // ==========================================================================
   // Main
