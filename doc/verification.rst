@@ -425,6 +425,79 @@ model_store_between_loads   LOAD, STORE, LOAD to one line under an S tiny (1 2 3
                             grant, CompAck before the Upgrade        two (1 2)
 =========================== ======================================== ==================
 
+The tests of CLEAN and INVAL, of the error capture, of the LR hold, of the
+aged install, of register access right after reset and of the RAM tiles
+(``dv/tests/tests_maint.svh``) are listed below with the builds and seeds of
+``dv/tests/maint.list``. Longer seeds are in ``dv/tests/maint_long.list`` and
+run only in ``make regress``. The build tiles64 (one cache, CAPACITY 65536,
+WAYS 16) is the one whose tag copies map to 64-deep register-file tiles.
+
+================ ============================================== ========================
+Test             Shows                                          Build (seeds)
+================ ============================================== ========================
+maint_rand       CLEAN and INVAL mixed into loads, stores,      four (1 2)
+                 AMOs, LR/SC, PREFETCH_W and FENCE from four
+                 caches on few lines with backpressure on
+                 every link, each CLEAN and INVAL checked as
+                 described below
+maint_victim     CLEAN and INVAL of a dirty line in the victim  two (1)
+                 buffer wait for the entry to free
+maint_mshr       CLEAN and INVAL wait behind an open miss of    two (1)
+                 the line (load, store or AMO)
+maint_queued     CLEAN and INVAL of a line whose SnpInv is      two (1 2)
+                 queued regain it by ReadUnique after the apply
+maint_pinned     CLEAN and INVAL of a line pinned by an         one (1)
+                 earlier CLEAN whose data has no credit
+maint_cross      CLEAN and INVAL crossed by a SnpInv or a       two (1 2)
+                 SnpShared, forced by holding the Writeback
+                 at the home and at random delays
+err_ovf          CRD_OVF on each outbound link and IN_OVF on    one (1)
+                 s_snp in ERR_STATUS, ERR_INFO, ERR_ADDR and
+                 irq, a later error keeping the capture
+err_mshr_targets A grant in S to a ReadUnique or an Upgrade     one (1)
+                 answers every merged target ERROR, one
+                 CompAck, BAD_STATE captured
+lr_hold_expire   CompAck after an LR grant waits 64 cycles,     two (1)
+                 another cache's store waits for it, an SC or
+                 a plain miss releases it at once
+install_age      Installs win P0 against waiting snoop ops      one (1)
+                 while SnpShared streams, the snoop bound held
+apb_first_cycle  APB read and write with the setup or the       one (1)
+                 access phase in the first cycle after reset
+ram_tiles        Every set and way written and read back as     one (1), tiles64 (1),
+                 hits, on 128-deep, 64-deep and 32-deep tiles   large (1)
+================ ============================================== ========================
+
+A CLEAN or INVAL of maint_rand is checked once its response has arrived,
+its Writeback data, EvictClean or CompAck has reached the home, the home
+holds no request or transaction for the line and no cache holds the line in
+its victim buffer. The check holds only on a quiet line, on which no request
+of any cache was open when the operation was issued and none was issued
+until the check. Other requests can change the line legally in that window,
+so operations on busy lines are counted as skipped. One operation in ten is
+made quiet on purpose: its worker claims the line, waits until no request
+on it is open, optionally stores or loads it from its own or another cache,
+and issues the operation while the other workers keep off the line. A
+quiet operation must leave the line as listed below, and the home memory
+must hold, per word, a write that no other write is known to follow in the
+reference model. A CLEAN on a claimed line is then loaded again, which must
+hit and return the memory value.
+
+================== =============================================================
+Operation          State after a quiet operation
+================== =============================================================
+CLEAN              E in the requesting cache, or I when the cache evicted it
+                   before the check (only for operations not claimed), owner
+                   in the directory, at most one Writeback
+INVAL              I in the requesting cache, not in its victim buffer, the
+                   directory empty, exactly one Writeback or EvictClean
+Every other cache  I, or queued for invalidation
+================== =============================================================
+
+At the end every line is compared between every cache and the home
+directory, then taken by INVAL from cache 0, and the memory of each line is
+checked against the reference model with every cache holding it in I.
+
 Tests of the parameter range at its middle, of each cover point and of the
 formal properties are not yet written.
 
