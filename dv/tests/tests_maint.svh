@@ -967,7 +967,7 @@ task automatic t_maint_cross();
       cfg.home_hold_wb = 0;
     end
     wait_ticket(t0, r0);
-    wait_ticket(t1, r1);
+    if (!held) wait_ticket(t1, r1);
     expect_ok(r0.status, what);
     expect_ok(r1.status, {what, " other cache"});
     mt_settle(l, what);
@@ -1344,7 +1344,6 @@ task automatic t_install_age();
   int aged0, installs0, snoops0, waits0;
   longint flood_start, flood_end;
   int misses;
-  int worst;
   int open_q[$];
   cfg.home_random = 0;
   cfg.home_latency = 30;
@@ -1377,7 +1376,6 @@ task automatic t_install_age();
   mt_snp_count = 0;
   stop = 0;
   misses = 0;
-  worst = 0;
   flood_start = cycle;
   flood_end = cycle;
   fork
@@ -1397,27 +1395,40 @@ task automatic t_install_age();
       flood_end = cycle;
       stop = 1;
     end
-    // Misses to even sets whose installs meet the stream
+    // Bursts of misses and hits with the core response port stalled, so
+    // installs wait for response slots and age while snoop ops stream
     begin
-      wait_cycles(100);
+      line_t hit;
+      hit = line_at(1599, 0);
+      load(0, addr_of(hit), 1, d, st);
+      cfg.rsp_stall_pct = 80;
+      wait_cycles(50);
       while (!stop) begin
-        int t;
-        core_result_t r;
-        longint fill;
-        nb_load(0, addr_of(line_at(1600 + misses / (SETS / 2), 2 * (misses % (SETS / 2)))), 1, t);
-        wait_ticket(t, r);
-        fill = mt_c0_fill_last;
-        expect_ok(r.status, "install_age load");
-        if (!stop && int'(r.first_cycle - fill) > worst) worst = int'(r.first_cycle - fill);
-        misses++;
+        int burst[$];
+        for (int k = 0; k < 4; k++) begin
+          int t;
+          nb_load(0, addr_of(line_at(1600 + misses / (SETS / 2), 2 * (misses % (SETS / 2)))), 1, t);
+          burst.push_back(t);
+          misses++;
+          nb_load(0, addr_of(hit, k % 2), 1, t);
+          burst.push_back(t);
+          nb_load(0, addr_of(hit, (k + 1) % 2), 1, t);
+          burst.push_back(t);
+        end
+        foreach (burst[i]) begin
+          core_result_t r;
+          wait_ticket(burst[i], r);
+          expect_ok(r.status, "install_age load");
+        end
       end
+      cfg.rsp_stall_pct = 0;
     end
   join
   wait_quiet();
   $display("install_age: %0d snoop ops in %0d cycles, a snoop op waiting in %0d of them",
            arb_snoop_ops[0] - snoops0, flood_end - flood_start, arb_snoop_waits[0] - waits0);
-  $display("install_age: %0d installs, %0d won against a waiting snoop op, %0d misses, first beat at most %0d cycles after the fill",
-           arb_installs[0] - installs0, arb_aged_installs[0] - aged0, misses, worst);
+  $display("install_age: %0d installs, %0d won against a waiting snoop op, %0d misses",
+           arb_installs[0] - installs0, arb_aged_installs[0] - aged0, misses);
   $display("install_age: snoop service max %0d cycles over %0d snoops", mt_snp_max, mt_snp_count);
   check(arb_aged_installs[0] - aged0 > 0, "install_age: no install won against a snoop op");
   check(mt_snp_count > 0, "install_age: no snoop measured");
