@@ -1031,6 +1031,9 @@ typedef struct {
   uint8_t  vb_state[COH_VICTIMS];
   uint32_t iq_valid;
   uint64_t iq_line[COH_IQ];
+  int      iq_count;
+  int      iq_peak;     // kept across resets, cleared by the tests
+  int      iq_fills;    // times the mirror reached the queue depth
 } coh_t;
 
 static coh_t    coh[COH_MAX];
@@ -1165,6 +1168,7 @@ void jl2_coh_reset(int handle, long long cycle) {
   h->pend_n = 0;
   h->vb_valid = 0;
   h->iq_valid = 0;
+  h->iq_count = 0;
 }
 
 void jl2_coh_tag_write(int handle, long long cycle, int set, const svBitVecVal *row) {
@@ -1215,13 +1219,18 @@ void jl2_coh_queue(int handle, long long cycle, const svBitVecVal *valid, const 
   for (int q = 0; q < COH_IQ; q++)
     if (h->iq_valid >> q & 1) coh_mark(h->iq_line[q]);
   h->iq_valid = 0;
+  int count = 0;
   for (int q = 0; q < depth && q < COH_IQ; q++) {
     h->iq_line[q] = bv_bits(line_flat, q * h->line_w, h->line_w);
     if (bv_bits(valid, q, 1)) {
       h->iq_valid |= 1u << q;
       coh_mark(h->iq_line[q]);
+      count++;
     }
   }
+  if (count == depth && h->iq_count < depth) h->iq_fills++;
+  if (count > h->iq_peak) h->iq_peak = count;
+  h->iq_count = count;
 }
 
 void jl2_coh_tick(long long cycle) { coh_advance(cycle); }
@@ -1243,6 +1252,47 @@ int jl2_coh_errors(void) { return coh_errors; }
 int jl2_coh_caches(void) { return coh_n; }
 
 long long jl2_coh_checks(void) { return coh_checks; }
+
+// ============================================================================
+// Invalidation-queue mirror, read by the tests
+// ============================================================================
+// The queue mirror is what the cache of a node showed at the last clock edge.
+// A node without a bound queue monitor answers -1.
+static coh_t *coh_queue_of(int node) {
+  for (int c = 0; c < coh_n; c++)
+    if (coh[c].node == node && (coh[c].kinds & 4)) return &coh[c];
+  return NULL;
+}
+
+int jl2_coh_iq_count(int node) {
+  coh_t *h = coh_queue_of(node);
+  return h ? h->iq_count : -1;
+}
+
+int jl2_coh_iq_peak(int node) {
+  coh_t *h = coh_queue_of(node);
+  return h ? h->iq_peak : -1;
+}
+
+int jl2_coh_iq_fills(int node) {
+  coh_t *h = coh_queue_of(node);
+  return h ? h->iq_fills : -1;
+}
+
+int jl2_coh_iq_holds(int node, long long line) {
+  coh_t *h = coh_queue_of(node);
+  if (!h) return -1;
+  for (int q = 0; q < COH_IQ; q++)
+    if ((h->iq_valid >> q & 1) && h->iq_line[q] == (uint64_t)line) return 1;
+  return 0;
+}
+
+void jl2_coh_iq_clear(void) {
+  for (int c = 0; c < coh_n; c++) {
+    coh[c].iq_peak = coh[c].iq_count;
+    coh[c].iq_fills = 0;
+  }
+}
 
 #ifdef __cplusplus
 }

@@ -83,6 +83,16 @@ package jl2_ref_pkg;
   import "DPI-C" function int jl2_coh_caches();
   import "DPI-C" function longint jl2_coh_checks();
 
+  // Invalidation-queue mirror of one cache, by node number
+  import "DPI-C" function int jl2_coh_iq_count(input int node);
+  import "DPI-C" function int jl2_coh_iq_peak(input int node);
+  import "DPI-C" function int jl2_coh_iq_fills(input int node);
+  import "DPI-C" function int jl2_coh_iq_holds(
+    input int     node,
+    input longint line
+  );
+  import "DPI-C" function void jl2_coh_iq_clear();
+
   // Statistic selectors of jl2_ref_stat
   localparam int StatReads = 0;
   localparam int StatWrites = 1;
