@@ -361,6 +361,7 @@ module jl2_tests #(
   `include "tests_directed.svh"
 `ifndef JL2_NO_SYSTEM_TESTS
   `include "tests_system.svh"
+  `include "tests_fence.svh"
 `endif
   `include "tests_review.svh"
   `include "tests_model.svh"
