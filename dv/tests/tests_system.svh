@@ -203,14 +203,22 @@ task automatic test_rand(int need, string tag);
   for (int t = 0; t < 3; t++) pool.push_back(line_at(t, 1));
   for (int t = 0; t < 2; t++) pool.push_back(line_at(t + 1, 2));
   for (int c = 0; c < NCACHES; c++) privates[c] = line_at(40 + c, 3);
+  if (iqload_on()) iqload_setup(pool);
 
   start = cycle;
   for (int phase = 0; phase < 2; phase++) begin
     for (int c = 0; c < NCACHES; c++) begin
       automatic int cc = c;
+      iqload_stop[cc] = 0;
       fork
-        sys_rand_worker(cc, ops / 2, pool, privates[cc]);
+        if (iqload_on()) iqload_ops(cc, ops / 2, pool);
+        else sys_rand_worker(cc, ops / 2, pool, privates[cc]);
       join_none
+      if (iqload_on()) begin
+        fork
+          iqload_hits(cc, pool);
+        join_none
+      end
     end
     // Reset everything in the middle of the first half
     if (phase == 0) begin
@@ -231,6 +239,7 @@ task automatic test_rand(int need, string tag);
   for (int c = 0; c < NCACHES; c++)
     $display("%s: cache %0d %0d ops, %0d lost to reset", tag, c, sys_ops_done[c], sys_ops_lost[c]);
   $display("%s: %0d lines, %0d cycles, %0d resets", tag, pool.size(), cycle - start, reset_count);
+  if (iqload_on()) iqload_report(tag);
   check(sys_ops_done[0] > 0, $sformatf("%s: no operation completed", tag));
 endtask
 
@@ -451,95 +460,6 @@ task automatic test_snoop_bound();
   check(busy_max == MSHRS, $sformatf("snoop_bound: only %0d of %0d MSHRs busy", busy_max, MSHRS));
   check(sys_snp_max <= 20, $sformatf("snoop_bound: %0d cycles, limit 20", sys_snp_max));
   sys_model_ok("snoop_bound");
-endtask
-
-// ============================================================================
-// fence_mp
-// ============================================================================
-task automatic sys_fence_mp(bit fences, int iters);
-  line_t la;
-  line_t lb;
-  line_t busy_line;
-  bit done;
-  int reorder;
-  int checks;
-  bit ok;
-  sys_need_caches(2, "fence_mp", ok);
-  if (!ok) return;
-  cfg.timeout_cycles = 8_000_000;
-  cfg.home_random = 0;
-  cfg.home_latency = 8;
-  la = line_at(11, 5);
-  lb = line_at(12, 9);
-  busy_line = line_at(13, 17);
-  done = 0;
-  reorder = 0;
-  checks = 0;
-  begin
-    bit [2:0] st;
-    store(0, addr_of(la), '0, 32'h0000_000f, st);
-    store(0, addr_of(lb), '0, 32'h0000_000f, st);
-  end
-  fork
-    // Writer: a = i; fence; b = i
-    begin
-      bit [2:0] st;
-      for (int i = 1; i <= iters; i++) begin
-        store(0, addr_of(la), beat_t'(i), 32'h0000_000f, st);
-        if (fences) fence(0, st);
-        store(0, addr_of(lb), beat_t'(i), 32'h0000_000f, st);
-      end
-      done = 1;
-    end
-    // Reader: load b (left open across the fence); fence; load a
-    begin
-      while (!done) begin
-        int tb;
-        core_result_t rb;
-        line_data_t da;
-        bit [2:0] st;
-        nb_load(1, addr_of(lb), 0, tb);
-        if (fences) fence(1, st);
-        load(1, addr_of(la), 0, da, st);
-        wait_ticket(tb, rb);
-        checks++;
-        if (rb.data[31:0] > da[31:0]) begin
-          reorder++;
-          if (fences)
-            tb_error($sformatf(
-                     "fence_mp: load b saw %0d but load a after the fence saw %0d",
-                     rb.data[31:0],
-                     da[31:0]
-                     ));
-        end
-      end
-    end
-    // Hits on the reader keep invalidation applies out of idle slots
-    begin
-      line_data_t d;
-      bit [2:0] st;
-      int open_q[$];
-      load(1, addr_of(busy_line), 0, d, st);
-      while (!done) begin
-        int t;
-        core_result_t r;
-        if (open_q.size() >= 4) wait_ticket(open_q.pop_front(), r);
-        nb_load(1, addr_of(busy_line, open_q.size() % 2), 0, t);
-        open_q.push_back(t);
-      end
-      while (open_q.size() != 0) begin
-        core_result_t r;
-        wait_ticket(open_q.pop_front(), r);
-      end
-    end
-  join
-  begin
-    string tag;
-    tag = fences ? "fence_mp" : "fence_mp_nofence";
-    $display("%s: %0d iterations, %0d reader checks, reordering %s (%0d times)", tag, iters,
-             checks, (reorder != 0) ? "observed" : "not observed", reorder);
-  end
-  sys_model_ok(fences ? "fence_mp" : "fence_mp_nofence");
 endtask
 
 // ============================================================================
@@ -881,8 +801,6 @@ function automatic int sys_index(string name);
     "miss_bw": return 3;
     "hit_rate": return 4;
     "snoop_bound": return 5;
-    "fence_mp": return 6;
-    "fence_mp_nofence": return 7;
     "sys_upgrade_race": return 8;
     "sys_snoop_victim": return 9;
     "sys_snoop_fill_window": return 10;
@@ -945,20 +863,6 @@ end
 initial begin
   wait (sys_request == 5);
   test_snoop_bound();
-  sys_finished = 1'b1;
-end
-
-// fence_mp
-initial begin
-  wait (sys_request == 6);
-  sys_fence_mp(1, 2000);
-  sys_finished = 1'b1;
-end
-
-// fence_mp_nofence
-initial begin
-  wait (sys_request == 7);
-  sys_fence_mp(0, 1000);
   sys_finished = 1'b1;
 end
 

@@ -1,0 +1,470 @@
+// ============================================================================
+// tests_fence.svh : message passing and loaded invalidation queues
+// ============================================================================
+// verilator lint_off UNUSEDSIGNAL  // results of blocking core tasks are often not needed
+
+// ============================================================================
+// Constants
+// ============================================================================
+localparam int FENCE_ITERS       = 1000;  // iterations of each writer-reader pair
+localparam int FENCE_PAIRS       = 2;     // cache p writes, cache 1 - p reads
+localparam int FENCE_B_TAG       = 300;   // first tag of the b lines
+localparam int FENCE_B_SETS      = 96;    // sets the b lines of one pair rotate through
+localparam int FENCE_SKEW        = 2;     // snoop of b released after its store, 0 to this
+localparam int FENCE_SPREAD      = 40;    // delay of an early load b, 0 to this
+localparam int FENCE_EARLY_PCT   = 25;    // fence_mp iterations with load b before the FENCE
+localparam int FENCE_HITS_OPEN   = 10;    // hits outstanding on the reader
+localparam int FENCE_SYNC_LIMIT  = 20 * `JL2_IQ_AGE_LIMIT;  // cycles to see the current a
+
+localparam int IQLOAD_LINES      = 10;    // pool of the loaded-queue mode
+localparam int IQLOAD_HITS_OPEN  = 4;     // hits outstanding per cache
+
+// ============================================================================
+// Queue mirror at the core ports
+// ============================================================================
+// Acceptances are sampled at the clock edge and looked up in the queue mirror
+// of the ownership check at the falling edge, when every bound monitor has
+// reported that edge, so both describe the same cycle.
+line_t  fence_watch     [MAX_CACHES];   // line a read by each cache
+bit     fence_watch_on  [MAX_CACHES];
+bit     fence_queued_acc[MAX_CACHES][longint];  // accept cycles of loads of a while queued
+int     fence_queued_fences[MAX_CACHES];        // FENCEs accepted while a was queued
+int     fence_queue_takes[MAX_CACHES];          // times a entered the queue
+
+for (genvar g = 0; g < MAX_CACHES; g++) begin : g_fence_mon
+  if (g < NCACHES) begin : g_on
+    bit     pend_load;
+    bit     pend_fence;
+    longint pend_cycle;
+
+    always @(posedge clk) begin
+      pend_load  <= 1'b0;
+      pend_fence <= 1'b0;
+      if (rst_n && fence_watch_on[g] && jl2_tb_top.g_cache[g].g_on.s_core_req_valid &&
+          jl2_tb_top.g_cache[g].g_on.s_core_req_ready) begin
+        pend_cycle <= cycle;
+        pend_load  <= jl2_tb_top.g_cache[g].g_on.s_core_req_op == `JL2_OP_LOAD &&
+            line_t'(jl2_tb_top.g_cache[g].g_on.s_core_req_addr >> 6) == fence_watch[g];
+        pend_fence <= jl2_tb_top.g_cache[g].g_on.s_core_req_op == `JL2_OP_FENCE;
+      end
+    end
+
+    bit     held;
+
+    always @(negedge clk) begin
+      bit holds;
+      holds = fence_watch_on[g] &&
+          jl2_ref_pkg::jl2_coh_iq_holds(g, longint'(fence_watch[g])) == 1;
+      if (holds && !held) fence_queue_takes[g]++;
+      held = holds;
+      if (holds && pend_load) fence_queued_acc[g][pend_cycle] = 1'b1;
+      if (holds && pend_fence) fence_queued_fences[g]++;
+    end
+  end
+end
+
+// ============================================================================
+// Helpers
+// ============================================================================
+string fence_tag;
+int fence_skew;                  // writer delay before the b snoop goes out
+int fence_hits_open;
+int fence_ready  [FENCE_PAIRS];  // reader holds the current a, iteration
+int fence_written[FENCE_PAIRS];  // writer done with b and owns the next, iteration
+bit fence_stop   [FENCE_PAIRS];
+
+typedef struct {
+  int iters;
+  int new_b;        // loads of b that returned the new value
+  int early;        // iterations with load b issued before the FENCE
+  int queued;       // loads of a accepted while a sat in the queue
+  int stale;        // of those, loads that returned the old a
+  int reorder;      // new b, then an older a
+} fence_stats_t;
+
+fence_stats_t fence_stats[FENCE_PAIRS];
+
+function automatic line_t fence_a(int p);
+  return line_at(11 + p, 5 + 2 * p);
+endfunction
+
+function automatic line_t fence_hit(int p, int k);
+  return line_at(13 + k, 17 + 2 * p);
+endfunction
+
+function automatic line_t fence_b(int p, int i);
+  return line_at(FENCE_B_TAG + i / FENCE_B_SETS, 64 + p * FENCE_B_SETS + i % FENCE_B_SETS);
+endfunction
+
+function automatic bit [31:0] fence_word(line_data_t d);
+  return d[31:0];
+endfunction
+
+// Reader loads a until it returns the value stored last, so its copy is
+// current and in S when the writer stores again
+task automatic fence_sync_a(int r, line_t a, int value);
+  line_data_t d;
+  bit [2:0] st;
+  longint start;
+  start = cycle;
+  do begin
+    load(r, addr_of(a), 0, d, st);
+    if (fence_word(d) == 32'(value)) return;
+    wait_cycles(2);
+  end while (cycle - start < FENCE_SYNC_LIMIT);
+  tb_error($sformatf("%s: cache %0d never read a = %0d, last read %0d", fence_tag, r, value,
+                     fence_word(d)));
+endtask
+
+// ============================================================================
+// One writer-reader pair
+// ============================================================================
+task automatic fence_writer(int p, bit fences, int iters);
+  int w;
+  bit [2:0] st;
+  w = p;
+  for (int i = 1; i <= iters; i++) begin
+    while (fence_ready[p] < i && !fence_stop[p]) wait_cycles(1);
+    if (fence_stop[p]) return;
+    store(w, addr_of(fence_a(p)), beat_t'(i), 32'h0000_000f, st);
+    if (fences) fence(w, st);
+    store(w, addr_of(fence_b(p, i)), beat_t'(i), 32'h0000_000f, st);
+    wait_cycles($urandom % (fence_skew + 1));
+    cfg.snp_hold = 0;
+
+    // Own the next b in M, so its store is a hit
+    if (i < iters) store(w, addr_of(fence_b(p, i + 1)), '0, 32'h0000_000f, st);
+    fence_written[p] = i;
+  end
+endtask
+
+task automatic fence_reader(int p, bit fences, int iters);
+  int r;
+  line_t a;
+  r = 1 - p;
+  a = fence_a(p);
+  for (int i = 1; i <= iters; i++) begin
+    line_t b;
+    bit early;
+    int tb, ta;
+    core_result_t rb, ra;
+    bit [31:0] vb, va;
+    bit [2:0] st;
+    bit queued;
+
+    while (fence_written[p] < i - 1) wait_cycles(1);
+    fence_sync_a(r, a, i - 1);
+    b = fence_b(p, i);
+    early = fences && ($urandom % 100) < FENCE_EARLY_PCT;
+
+    // Load b, then a. Normally the miss on b is sent at once and the home
+    // holds its snoop of the writer until b is stored, which shortens the
+    // way from the queued SnpInv of a to the load of a. Load a waits for
+    // the b data, behind a FENCE in fence_mp. Some fence_mp iterations
+    // instead race load b against the writer and leave it open across
+    // the FENCE.
+    if (early) begin
+      fence_ready[p] = i;
+      wait_cycles($urandom % (FENCE_SPREAD + 1));
+      nb_load(r, addr_of(b), 0, tb);
+      fence(r, st);
+      nb_load(r, addr_of(a), 0, ta);
+      wait_ticket(tb, rb);
+      fence_stats[p].early++;
+    end else begin
+      cfg.snp_hold_line = b;
+      cfg.snp_hold = 1;
+      fence_ready[p] = i;
+      nb_load(r, addr_of(b), 0, tb);
+      wait_ticket(tb, rb);
+      if (fences) fence(r, st);
+      nb_load(r, addr_of(a), 0, ta);
+    end
+    wait_ticket(ta, ra);
+    vb = fence_word(rb.data);
+    va = fence_word(ra.data);
+
+    queued = fence_queued_acc[r].exists(ra.accept_cycle);
+    fence_queued_acc[r].delete();
+    if (queued) fence_stats[p].queued++;
+    if (queued && va < 32'(i)) fence_stats[p].stale++;
+    check(va == 32'(i) || va == 32'(i - 1), $sformatf(
+          "%s: iteration %0d of pair %0d read a = %0d", fence_tag, i, p, va));
+    if (vb == 32'(i)) begin
+      fence_stats[p].new_b++;
+      if (va < 32'(i)) begin
+        fence_stats[p].reorder++;
+        if (fences)
+          tb_error($sformatf(
+                   "%s: cache %0d read b = %0d, then a = %0d after its FENCE (iteration %0d)",
+                   fence_tag, r, vb, va, i));
+      end
+    end
+    fence_stats[p].iters++;
+  end
+  fence_stop[p] = 1;
+endtask
+
+// Hits keep the reader's pipeline busy, so queued entries are not applied in
+// idle slots
+task automatic fence_hits(int p);
+  int r;
+  int open_q[$];
+  line_data_t d;
+  bit [2:0] st;
+  core_result_t res;
+  r = 1 - p;
+  for (int k = 0; k < 2; k++) load(r, addr_of(fence_hit(p, k)), 0, d, st);
+  while (!fence_stop[p]) begin
+    int t;
+    if (open_q.size() >= fence_hits_open) wait_ticket(open_q.pop_front(), res);
+    nb_load(r, addr_of(fence_hit(p, open_q.size() % 2), open_q.size() / 2 % 2), 0, t);
+    open_q.push_back(t);
+  end
+  while (open_q.size() != 0) wait_ticket(open_q.pop_front(), res);
+endtask
+
+// ============================================================================
+// fence_mp and fence_mp_nofence
+// ============================================================================
+// Writer: a = i, FENCE, b = i, with b a line the reader has never held.
+// Reader: b, FENCE, a. When the store of a finds the reader's copy in S, its
+// SnpInv is queued there. The load of b misses and fetches the new value, so
+// without the FENCE the reader can return the old a after the new b.
+task automatic fence_mp(bit fences);
+  string tag;
+  int iters;
+  bit ok;
+  bit [2:0] st;
+  line_t lines[$];
+  fence_stats_t total;
+  int takes;
+  int fences_found;
+
+  tag = fences ? "fence_mp" : "fence_mp_nofence";
+  fence_tag = tag;
+  fence_skew = FENCE_SKEW;
+  fence_hits_open = FENCE_HITS_OPEN;
+  void'($value$plusargs("SKEW=%d", fence_skew));
+  void'($value$plusargs("HITS_OPEN=%d", fence_hits_open));
+  sys_need_caches(2, tag, ok);
+  if (!ok) return;
+  if (SETS < 64 + FENCE_PAIRS * FENCE_B_SETS) begin
+    tb_error($sformatf("%s needs %0d sets, build has %0d", tag, 64 + FENCE_PAIRS * FENCE_B_SETS,
+                       SETS));
+    return;
+  end
+  iters = FENCE_ITERS;
+  void'($value$plusargs("ITERS=%d", iters));
+
+  // Response stalls, credit holds and short link delays. Long delays would
+  // let every queued entry age out before the reader sees the new b.
+  cfg_stress(1);
+  cfg.req_gap_pct      = 0;
+  cfg.rsp_stall_pct    = 5;
+  cfg.crd_hold_pct     = 10;
+  cfg.noc_delay_max    = 1;
+  cfg.noc_stall_pct    = 5;
+  cfg.home_random      = 0;
+  cfg.home_latency     = 2;
+  cfg.home_reorder_pct = 0;
+  void'($value$plusargs("RSP_STALL=%d", cfg.rsp_stall_pct));
+  void'($value$plusargs("CRD_HOLD=%d", cfg.crd_hold_pct));
+  void'($value$plusargs("NOC_DELAY=%d", cfg.noc_delay_max));
+  void'($value$plusargs("NOC_STALL=%d", cfg.noc_stall_pct));
+  void'($value$plusargs("HOME_LATENCY=%d", cfg.home_latency));
+  void'($value$plusargs("REQ_GAP=%d", cfg.req_gap_pct));
+  cfg.timeout_cycles   = 1000 * iters + 200_000;
+
+  // a current and shared, the first b owned by the writer
+  for (int p = 0; p < FENCE_PAIRS; p++) begin
+    line_data_t d;
+    store(p, addr_of(fence_a(p)), '0, 32'h0000_000f, st);
+    load(1 - p, addr_of(fence_a(p)), 0, d, st);
+    store(p, addr_of(fence_b(p, 1)), '0, 32'h0000_000f, st);
+    fence_ready[p] = 0;
+    fence_written[p] = 0;
+    fence_stop[p] = 0;
+    fence_stats[p] = '{default: 0};
+    fence_watch[1-p] = fence_a(p);
+    fence_watch_on[1-p] = 1;
+    fence_queued_fences[1-p] = 0;
+    fence_queue_takes[1-p] = 0;
+  end
+  wait_quiet();
+
+  // The home holds the snoops of one line at a time, so the pairs take turns
+  for (int p = 0; p < FENCE_PAIRS; p++) begin
+    fork
+      fence_writer(p, fences, iters);
+      fence_reader(p, fences, iters);
+      fence_hits(p);
+    join
+    wait_quiet();
+  end
+  for (int p = 0; p < FENCE_PAIRS; p++) fence_watch_on[1-p] = 0;
+
+  // Figures
+  total = '{default: 0};
+  takes = 0;
+  fences_found = 0;
+  for (int p = 0; p < FENCE_PAIRS; p++) begin
+    $display("%s: cache %0d reads: %0d iterations, %0d new b (%0d early), a queued %0d times, %0d FENCEs and %0d reads of a found it queued (%0d stale), %0d reorderings",
+             tag, 1 - p, fence_stats[p].iters, fence_stats[p].new_b, fence_stats[p].early,
+             fence_queue_takes[1-p], fence_queued_fences[1-p], fence_stats[p].queued,
+             fence_stats[p].stale, fence_stats[p].reorder);
+    total.iters += fence_stats[p].iters;
+    total.new_b += fence_stats[p].new_b;
+    total.queued += fence_stats[p].queued;
+    total.reorder += fence_stats[p].reorder;
+    takes += fence_queue_takes[1-p];
+    fences_found += fence_queued_fences[1-p];
+  end
+  $display("%s: IQ_DEPTH %0d, %0d iterations, %0d reads found a queued invalidation, %0d reorderings",
+           tag, IQ_DEPTH, total.iters, total.queued, total.reorder);
+
+  // Verdict
+  check(total.iters == FENCE_PAIRS * iters, $sformatf("%s: %0d of %0d iterations ran", tag,
+        total.iters, FENCE_PAIRS * iters));
+  check(total.new_b > 0, $sformatf("%s: no load of b returned the new value", tag));
+  if (IQ_DEPTH == 0) begin
+    $display("%s: IQ_DEPTH 0 answers a SnpInv after the apply, so no reordering may occur", tag);
+    check(takes == 0 && total.reorder == 0, $sformatf(
+          "%s: a queued %0d times and %0d reorderings with no queue", tag, takes, total.reorder));
+  end else if (IQ_DEPTH == 1) begin
+    $display("%s: at IQ_DEPTH 1 every entry fills the queue and moves above core requests, so reads of a are not expected to find it",
+             tag);
+  end
+  if (IQ_DEPTH > 0)
+    check(takes > 0, $sformatf("%s: the queue never took the SnpInv of a", tag));
+  if (IQ_DEPTH > 0 && fences)
+    check(fences_found > 0, $sformatf("%s: no FENCE found a queued invalidation to wait for", tag));
+  if (IQ_DEPTH > 1 && !fences)
+    check(total.reorder > 0, $sformatf(
+          "%s: reordering never observed, the queue did not hold an invalidation the test could see",
+          tag));
+
+  // Memory
+  lines.push_back(fence_a(0));
+  lines.push_back(fence_a(1));
+  sys_check_memory(lines, tag);
+  sys_model_ok(tag);
+endtask
+
+task automatic t_fence_mp();
+  fence_mp(1);
+endtask
+
+task automatic t_fence_mp_nofence();
+  fence_mp(0);
+endtask
+
+`JL2_TEST(fence_mp)
+`JL2_TEST(fence_mp_nofence)
+
+// ============================================================================
+// Loaded-queue mode of the random tests (+IQ_LOAD)
+// ============================================================================
+// Every cache streams hits on a few shared lines while the others store to
+// them, so SnpInvs find S copies and pile up in busy queues. The tags hold
+// every queued line until its apply, so a queue can fill only up to the
+// lines the cache can hold.
+bit iqload_stop[MAX_CACHES];
+
+function automatic bit iqload_on();
+  return $test$plusargs("IQ_LOAD") != 0;
+endfunction
+
+function automatic int iqload_target();
+  return (IQ_DEPTH < SETS * WAYS) ? IQ_DEPTH : SETS * WAYS;
+endfunction
+
+task automatic iqload_setup(output line_t pool[$]);
+  int lines;
+  lines = (IQLOAD_LINES < SETS * WAYS) ? IQLOAD_LINES : SETS * WAYS;
+  pool.delete();
+  for (int k = 0; k < lines; k++) pool.push_back(line_at(50 + k / SETS, k % SETS));
+  cfg_stress(1);
+  jl2_ref_pkg::jl2_coh_iq_clear();
+endtask
+
+task automatic iqload_ops(int c, int ops, line_t pool[$]);
+  int open_q[$];
+  core_result_t r;
+  for (int n = 0; n < ops; n++) begin
+    int pick;
+    int t;
+    addr_t a;
+    pick = $urandom % 100;
+    a = addr_of(pool[$urandom%pool.size()], $urandom % 2);
+    if (open_q.size() >= 6) begin
+      wait_ticket(open_q.pop_front(), r);
+      if (r.status == STATUS_LOST) sys_ops_lost[c]++;
+      sys_ops_done[c]++;
+    end
+    if (pick < 40) begin
+      nb_load(c, a, 0, t);
+    end else if (pick < 50) begin
+      nb_load(c, a, 1, t);
+    end else if (pick < 75) begin
+      nb_store(c, a, sys_beat_values(c), 32'hffff_ffff, t);
+    end else if (pick < 83) begin
+      nb_store(c, a, sys_beat_values(c), sys_word_strobe(), t);
+    end else if (pick < 90) begin
+      bit dword;
+      dword  = 1'($urandom % 2);
+      a[4:0] = dword ? 5'(($urandom % 4) * 8) : 5'(($urandom % 8) * 4);
+      nb_amo(c, a, dword, 4'($urandom % 9), {$urandom, $urandom}, t);
+    end else if (pick < 95) begin
+      nb_simple(c, `JL2_OP_FENCE, '0, t);
+    end else begin
+      nb_simple(c, `JL2_OP_PREFETCH_W, a, t);
+    end
+    open_q.push_back(t);
+  end
+  while (open_q.size() != 0) begin
+    wait_ticket(open_q.pop_front(), r);
+    if (r.status == STATUS_LOST) sys_ops_lost[c]++;
+    sys_ops_done[c]++;
+  end
+  iqload_stop[c] = 1;
+endtask
+
+task automatic iqload_hits(int c, line_t pool[$]);
+  int open_q[$];
+  core_result_t r;
+  while (!iqload_stop[c]) begin
+    int t;
+    if (open_q.size() >= IQLOAD_HITS_OPEN) wait_ticket(open_q.pop_front(), r);
+    nb_load(c, addr_of(pool[$urandom%pool.size()], $urandom % 2), 0, t);
+    open_q.push_back(t);
+  end
+  while (open_q.size() != 0) wait_ticket(open_q.pop_front(), r);
+endtask
+
+// Peak occupancy from the queue mirror of the ownership check
+task automatic iqload_report(string tag);
+  int best;
+  longint stale;
+  best = 0;
+  stale = jl2_ref_pkg::jl2_ref_stat(jl2_ref_pkg::StatStale);
+  for (int c = 0; c < NCACHES; c++) begin
+    int peak;
+    peak = jl2_ref_pkg::jl2_coh_iq_peak(c);
+    $display("%s: cache %0d invalidation queue peak %0d of %0d, full %0d times", tag, c, peak,
+             IQ_DEPTH, jl2_ref_pkg::jl2_coh_iq_fills(c));
+    check(peak >= 0, $sformatf("%s: cache %0d has no queue monitor", tag, c));
+    if (peak > best) best = peak;
+  end
+  $display("%s: %0d stale reads, queue peak %0d, fill target %0d", tag, stale, best,
+           iqload_target());
+  if (IQ_DEPTH == 0) begin
+    check(best == 0 && stale == 0, $sformatf(
+          "%s: IQ_DEPTH 0 but queue peak %0d and %0d stale reads", tag, best, stale));
+  end else begin
+    check(best >= iqload_target(), $sformatf(
+          "%s: no invalidation queue filled (peak %0d, target %0d)", tag, best, iqload_target()));
+  end
+endtask
+
+// verilator lint_on UNUSEDSIGNAL
