@@ -288,6 +288,9 @@ jl2_sys_iq_chk     jl2_inv_queue  No message for a queued line, and a mirror of 
                                   for the ownership check
 jl2_sys_vb_chk     jl2_victim_buf Mirror of the victim buffer for the ownership check
 jl2_coh_chk        jl2_tag_array  Mirror of the core tag copy for the ownership check
+jl2_arb_cnt_chk    jl2_req_pipe   Counts of P0 install grants, snoop-op grants, cycles with
+                                  a snoop op waiting, and installs granted while a snoop op
+                                  waits, for the tests
 ================== ============== ==========================================================
 
 7 Tests
@@ -429,8 +432,12 @@ The tests of CLEAN and INVAL, of the error capture, of the LR hold, of the
 aged install, of register access right after reset and of the RAM tiles
 (``dv/tests/tests_maint.svh``) are listed below with the builds and seeds of
 ``dv/tests/maint.list``. Longer seeds are in ``dv/tests/maint_long.list`` and
-run only in ``make regress``. The build tiles64 (one cache, CAPACITY 65536,
-WAYS 16) is the one whose tag copies map to 64-deep register-file tiles.
+run only in ``make regress``. Arrays above 4096 bits are built from
+register-file tiles. The data banks and, from 128 sets, the tag copies use
+128-deep tiles, the tag copies of 64 sets use 64-deep tiles, and the replay
+queue data and, at 32 MSHRs, the fill buffers use 32-deep tiles. The build
+sets64 (CAPACITY 65536, WAYS 16, MSHRS 32) holds 64-deep and 32-deep tiles,
+and ram_tiles uses its cache 0 only.
 
 ================ ============================================== ========================
 Test             Shows                                          Build (seeds)
@@ -461,10 +468,12 @@ lr_hold_expire   CompAck after an LR grant waits 64 cycles,     two (1)
                  another cache's store waits for it, an SC or
                  a plain miss releases it at once
 install_age      Installs win P0 against waiting snoop ops      one (1)
-                 while SnpShared streams, the snoop bound held
+                 while SnpShared streams and core responses
+                 stall, counted by jl2_arb_cnt_chk, the snoop
+                 bound held
 apb_first_cycle  APB read and write with the setup or the       one (1)
                  access phase in the first cycle after reset
-ram_tiles        Every set and way written and read back as     one (1), tiles64 (1),
+ram_tiles        Every set and way written and read back as     one (1), sets64 (1),
                  hits, on 128-deep, 64-deep and 32-deep tiles   large (1)
 ================ ============================================== ========================
 
