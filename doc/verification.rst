@@ -477,6 +477,13 @@ ram_tiles        Every set and way written and read back as     one (1), sets64 
                  hits, on 128-deep, 64-deep and 32-deep tiles   large (1)
 ================ ============================================== ========================
 
+The test err_mshr_targets fails today, because the merged targets of an MSHR
+in error start a new miss and answer OKAY. It is listed in
+``dv/tests/known_failures.txt``. In install_age the snoop stream reaches
+about 0.6 snoop ops per cycle, because eight snoop credits cover the round
+trip of a snoop, so the installs are also held back by core response
+backpressure until they age.
+
 A CLEAN or INVAL of maint_rand is checked once its response has arrived,
 its Writeback data, EvictClean or CompAck has reached the home, the home
 holds no request or transaction for the line and no cache holds the line in
