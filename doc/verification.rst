@@ -442,7 +442,9 @@ and ram_tiles uses its cache 0 only.
 ================ ============================================== ========================
 Test             Shows                                          Build (seeds)
 ================ ============================================== ========================
-maint_rand       CLEAN and INVAL mixed into loads, stores,      four (1 2)
+maint_rand       CLEAN and INVAL mixed into loads, stores,      four (2), and in make
+                                                                regress four (1), four
+                                                                (3 to 6, 3000 ops)
                  AMOs, LR/SC, PREFETCH_W and FENCE from four
                  caches on few lines with backpressure on
                  every link, each CLEAN and INVAL checked as
@@ -473,8 +475,9 @@ install_age      Installs win P0 against waiting snoop ops      one (1)
                  bound held
 apb_first_cycle  APB read and write with the setup or the       one (1)
                  access phase in the first cycle after reset
-ram_tiles        Every set and way written and read back as     one (1), sets64 (1),
-                 hits, on 128-deep, 64-deep and 32-deep tiles   large (1)
+ram_tiles        Every set and way written and read back as     one (1), and in
+                 hits, on 128-deep, 64-deep and 32-deep tiles   make regress sets64
+                                                                (1), large (1)
 ================ ============================================== ========================
 
 The test err_mshr_targets fails today, because the merged targets of an MSHR
