@@ -972,7 +972,10 @@ task automatic t_maint_cross();
     expect_ok(r1.status, {what, " other cache"});
     mt_settle(l, what);
     void'(mt_check_directory(l, what));
-    if (jl2_ref_pkg::jl2_ref_check_mem_line(longint'(l), mem_read(l), cycle) != 0)
+
+    // After a SnpInv the other cache holds the newest data dirty, so memory
+    // is checked only after a SnpShared
+    if (!inv && jl2_ref_pkg::jl2_ref_check_mem_line(longint'(l), mem_read(l), cycle) != 0)
       tb_error($sformatf("%s: memory is not the last write", what));
     foreach (fab_log[i])
     if (fab_log[i].cyc >= r0.accept_cycle && fab_log[i].cache == 0 && fab_log[i].line == l &&
