@@ -15,13 +15,14 @@ reach       cover
 
 [options]
 ind:    mode prove
-ind:    depth 20
+ind:    depth 40
 pdr:    mode prove
 bmc:    mode bmc
-bmc:    depth 20
+bmc:    depth 40
 cover:  mode cover
 cover:  depth 30
-timeout 900
+~cover: timeout 480
+cover:  timeout 1080
 multiclock off
 
 [engines]

@@ -16,7 +16,7 @@ module jl2_fv_top (
     input logic [1:0][ 1:0] core_data,
     input logic [1:0][31:0] core_wstrb,
     input logic [1:0][ 3:0] core_amo,
-    input logic [1:0]       core_ready,
+    input logic [1:0]       core_take,
 
     // Free home choices
     input logic            line_choice,
@@ -134,7 +134,7 @@ module jl2_fv_top (
         .free_data     (core_data[c]),
         .free_wstrb    (core_wstrb[c]),
         .free_amo      (core_amo[c]),
-        .free_rsp_ready(core_ready[c])
+        .free_rsp_ready(core_take[c])
     );
 
     jl2_top #(
@@ -390,6 +390,10 @@ module jl2_fv_top (
   // ==========================================================================
   // Helper registers
   // ==========================================================================
+  // The tags hold no lines until the reset walk of both caches has ended.
+  wire walked = g_cache[0].u_l2.u_tag_array.init_done_reg &&
+      g_cache[1].u_l2.u_tag_array.init_done_reg;
+
   // Memory is stale from the first M or O copy of a line until the home
   // writes it.
   logic [1:0] stale_reg;
@@ -398,7 +402,7 @@ module jl2_fv_top (
   logic [1:0][IQ_DEPTH*LINE_W-1:0] iq_line_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !walked) begin
       stale_reg          <= '0;
       write_unneeded_reg <= '0;
       iq_valid_reg       <= '0;
@@ -485,7 +489,7 @@ module jl2_fv_top (
   // Checks
   // ==========================================================================
   always_ff @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && walked) begin
       // The MSHR retire bound is the bound checker jl2_retire_chk
 `ifdef FV_HOME
       a_home_rules : assert (!home_error && !(|line_stray));

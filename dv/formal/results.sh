@@ -20,10 +20,10 @@ status_of() {
 base_depth() {
   local log=$1/logfile.txt
   [ -f "$log" ] || { echo 0; return; }
-  if grep -q "returned pass for basecase" "$log"; then
+  if grep -q "returned pass for basecase\|returned pass$" "$log"; then
     awk '$1 == "depth" {print $2}' "$1/config.sby" | tail -n 1
   else
-    grep -o "engine_0.basecase: .*Checking assertions in step [0-9]*" "$log" |
+    grep -o "engine_0[.a-z]*: .*Checking assertions in step [0-9]*" "$log" |
       awk '{n = $NF} END {print (n == "" ? 0 : n)}'
   fi
 }
@@ -39,7 +39,10 @@ for p in $properties; do
   pdr=$build/${p}_pdr
   s_ind=$(status_of "$ind")
   s_pdr=$(status_of "$pdr")
-  if [ "$s_ind" = PASS ]; then
+  if [ "$s_ind" = MISSING ] || [ "$s_pdr" = MISSING ]; then
+    result="missing (induction $s_ind, pdr $s_pdr)"
+    unproved=1
+  elif [ "$s_ind" = PASS ]; then
     result="proved (k-induction, depth $(awk '$1 == "depth" {print $2}' "$ind/config.sby" | tail -n 1))"
   elif [ "$s_pdr" = PASS ]; then
     result="proved (abc pdr)"
