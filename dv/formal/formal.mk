@@ -8,7 +8,7 @@ SBY           ?= sby
 FORMAL_TASKS  := reach home_bmc own_ind own_pdr dirty_ind dirty_pdr \
                  queued_ind queued_pdr retire_ind retire_pdr
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_TASKS))
+.PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_TASKS))
 
 formal:
 	@mkdir -p $(FORMAL_BUILD)
@@ -23,3 +23,26 @@ $(addprefix formal-,$(FORMAL_TASKS)): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@(cd $(FORMAL_DIR) && $(SBY) -f -d ../../$(FORMAL_BUILD)/$* jl2_fv.sby $*) \
 	  > $(FORMAL_BUILD)/$*.log 2>&1; tail -n 3 $(FORMAL_BUILD)/$*.log
+
+# ----------------------------------------------------------------------------
+# Random run of the harness in Verilator, ten seeds
+# ----------------------------------------------------------------------------
+FORMAL_SIM_SRCS := dv/checkers/jl2_retire_chk.sv $(FORMAL_DIR)/jl2_fv_home.sv \
+                   $(FORMAL_DIR)/jl2_fv_core.sv $(FORMAL_DIR)/jl2_fv_top.sv $(FORMAL_DIR)/jl2_fv_sim.sv
+FORMAL_SIM_SEEDS := 1 2 3 4 5 6 7 8 9 10
+
+$(FORMAL_BUILD)/sim/Vjl2_fv_sim: $(FORMAL_SIM_SRCS) $(wildcard rtl/*.v rtl/ram/*.v rtl/ram/sim/*.v rtl/include/*.vh)
+	@mkdir -p $(FORMAL_BUILD)/sim
+	@$(VERILATOR) --binary --timing --assert -O1 -Wno-fatal -Wno-lint -Wno-style \
+	  --x-assign unique --x-initial unique +incdir+rtl/include --top-module jl2_fv_sim \
+	  --Mdir $(FORMAL_BUILD)/sim/obj -o ../Vjl2_fv_sim -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+	  -f $(SIM_F) $(FORMAL_SIM_SRCS) > $(FORMAL_BUILD)/sim/build.log 2>&1 \
+	  || { tail -40 $(FORMAL_BUILD)/sim/build.log; exit 1; }
+
+formal-sim: $(FORMAL_BUILD)/sim/Vjl2_fv_sim
+	@fail=0; for seed in $(FORMAL_SIM_SEEDS); do \
+	  $(FORMAL_BUILD)/sim/Vjl2_fv_sim +verilator+seed+$$seed > $(FORMAL_BUILD)/sim/seed$$seed.log 2>&1; \
+	  rc=$$?; line=$$(grep "^requests" $(FORMAL_BUILD)/sim/seed$$seed.log); \
+	  if [ $$rc -eq 0 ] && grep -q "^PASS jl2_fv_sim" $(FORMAL_BUILD)/sim/seed$$seed.log; then \
+	    echo "PASS seed $$seed: $$line"; else echo "FAIL seed $$seed: $$line"; fail=1; fi; \
+	done; exit $$fail

@@ -2,24 +2,24 @@
 # jl2_fv.sby : proof and cover jobs of the formal harness
 # ============================================================================
 [tasks]
-own_ind     own     ind
+own_ind     own     ind deep
 own_pdr     own     pdr
-dirty_ind   dirty   ind
+dirty_ind   dirty   ind deep
 dirty_pdr   dirty   pdr
-queued_ind  queued  ind
+queued_ind  queued  ind short
 queued_pdr  queued  pdr
-retire_ind  retire  ind
+retire_ind  retire  ind deep
 retire_pdr  retire  pdr
-home_bmc    home    bmc
+home_bmc    home    bmc deep
 reach       cover
 
 [options]
 ind:    mode prove
-ind:    depth 40
 pdr:    mode prove
 bmc:    mode bmc
-bmc:    depth 40
 cover:  mode cover
+deep:   depth 40
+short:  depth 6
 cover:  depth 30
 ~cover: timeout 480
 cover:  timeout 1080

@@ -23,7 +23,8 @@ base_depth() {
   if grep -q "returned pass for basecase\|returned pass$" "$log"; then
     awk '$1 == "depth" {print $2}' "$1/config.sby" | tail -n 1
   else
-    grep -o "engine_0[.a-z]*: .*Checking assertions in step [0-9]*" "$log" |
+    # Step n is checked once the solver has moved on to step n + 1
+    grep -o "engine_0[.a-z]*: .*Checking assumptions in step [0-9]*" "$log" |
       awk '{n = $NF} END {print (n == "" ? 0 : n)}'
   fi
 }
