@@ -10,8 +10,20 @@ FORMAL_TASKS  := reach home_bmc own_ind own_pdr dirty_ind dirty_pdr \
 
 .PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_TASKS))
 
-formal:
+# The harness is read once, with every check, and each job keeps its own.
+FORMAL_SRCS := dv/checkers/jl2_retire_chk.sv $(FORMAL_DIR)/jl2_fv_home.sv \
+               $(FORMAL_DIR)/jl2_fv_core.sv $(FORMAL_DIR)/jl2_fv_top.sv
+FORMAL_DEFS := -D FV_OWN -D FV_DIRTY -D FV_QUEUED -D FV_RETIRE -D FV_HOME -D FV_COVER -D FORMAL
+
+$(FORMAL_BUILD)/jl2_fv.il: $(FORMAL_SRCS) $(wildcard rtl/*.v rtl/ram/*.v rtl/ram/sim/*.v rtl/include/*.vh)
 	@mkdir -p $(FORMAL_BUILD)
+	@echo "formal: read the harness"
+	@$(YOSYS) -q -l $(FORMAL_BUILD)/read.log -p " \
+	  read_slang $(FORMAL_DEFS) --top jl2_fv_top -f $(SIM_F) $(FORMAL_SRCS); \
+	  prep -top jl2_fv_top; flatten; memory_map; opt -fast; \
+	  write_rtlil $@" || { tail -30 $(FORMAL_BUILD)/read.log; exit 1; }
+
+formal: $(FORMAL_BUILD)/jl2_fv.il
 	@for task in $(FORMAL_TASKS); do \
 	  echo "formal $$task"; \
 	  (cd $(FORMAL_DIR) && $(SBY) -f -d ../../$(FORMAL_BUILD)/$$task jl2_fv.sby $$task) \
@@ -19,8 +31,7 @@ formal:
 	done; \
 	$(FORMAL_DIR)/results.sh $(FORMAL_BUILD)
 
-$(addprefix formal-,$(FORMAL_TASKS)): formal-%:
-	@mkdir -p $(FORMAL_BUILD)
+$(addprefix formal-,$(FORMAL_TASKS)): formal-%: $(FORMAL_BUILD)/jl2_fv.il
 	@(cd $(FORMAL_DIR) && $(SBY) -f -d ../../$(FORMAL_BUILD)/$* jl2_fv.sby $*) \
 	  > $(FORMAL_BUILD)/$*.log 2>&1; tail -n 3 $(FORMAL_BUILD)/$*.log
 

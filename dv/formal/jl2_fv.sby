@@ -21,8 +21,7 @@ cover:  mode cover
 deep:   depth 40
 short:  depth 6
 cover:  depth 30
-~cover: timeout 480
-cover:  timeout 1080
+timeout 600
 multiclock off
 
 [engines]
@@ -32,20 +31,13 @@ bmc:    smtbmc yices
 cover:  smtbmc yices
 
 [script]
-own:    read_slang -D FV_OWN    --top jl2_fv_top -f rtl/jl2_sim.f -D FORMAL jl2_retire_chk.sv jl2_fv_home.sv jl2_fv_core.sv jl2_fv_top.sv
-dirty:  read_slang -D FV_DIRTY  --top jl2_fv_top -f rtl/jl2_sim.f -D FORMAL jl2_retire_chk.sv jl2_fv_home.sv jl2_fv_core.sv jl2_fv_top.sv
-queued: read_slang -D FV_QUEUED --top jl2_fv_top -f rtl/jl2_sim.f -D FORMAL jl2_retire_chk.sv jl2_fv_home.sv jl2_fv_core.sv jl2_fv_top.sv
-retire: read_slang -D FV_RETIRE --top jl2_fv_top -f rtl/jl2_sim.f -D FORMAL jl2_retire_chk.sv jl2_fv_home.sv jl2_fv_core.sv jl2_fv_top.sv
-home:   read_slang -D FV_HOME   --top jl2_fv_top -f rtl/jl2_sim.f -D FORMAL jl2_retire_chk.sv jl2_fv_home.sv jl2_fv_core.sv jl2_fv_top.sv
-cover:  read_slang -D FV_COVER  --top jl2_fv_top -f rtl/jl2_sim.f -D FORMAL jl2_retire_chk.sv jl2_fv_home.sv jl2_fv_core.sv jl2_fv_top.sv
-prep -top jl2_fv_top
-flatten
-memory_map
-opt -fast
+read_rtlil jl2_fv.il
+own:    chformal -remove t:$check c:*a_single_owner %d
+dirty:  chformal -remove t:$check c:*a_dirty_once %d
+queued: chformal -remove t:$check c:*a_queued_silent %d
+retire: chformal -remove t:$check c:*a_retire_bound %d
+home:   chformal -remove t:$check c:*a_home_rules %d
+cover:  chformal -remove t:$check c:*c_* %d
 
 [files]
-../../rtl
-jl2_fv_home.sv
-jl2_fv_core.sv
-jl2_fv_top.sv
-../checkers/jl2_retire_chk.sv
+../../build/formal/jl2_fv.il

@@ -65,6 +65,15 @@ module jl2_fv_sim;
   int grants = 0;
   int writes = 0;
   int failures = 0;
+  int longest_wait = 0;
+
+  for (genvar c = 0; c < 2; c++) begin : g_wait
+    for (genvar m = 0; m < 2; m++) begin : g_mshr
+      always @(posedge clk)
+        if (int'(u_top.g_cache[c].u_l2.u_jl2_retire_chk.g_entry[m].wait_reg) > longest_wait)
+          longest_wait = int'(u_top.g_cache[c].u_l2.u_jl2_retire_chk.g_entry[m].wait_reg);
+    end
+  end
 
   always @(posedge clk) begin
     requests += int'(u_top.m_req_valid[0]) + int'(u_top.m_req_valid[1]);
@@ -91,8 +100,8 @@ module jl2_fv_sim;
   end
 
   final begin
-    $display("requests %0d grant beats %0d memory writes %0d failures %0d", requests, grants,
-             writes, failures);
+    $display("requests %0d grant beats %0d memory writes %0d longest retire wait %0d failures %0d",
+             requests, grants, writes, longest_wait, failures);
     if (failures == 0 && requests > 0 && writes > 0) $display("PASS jl2_fv_sim");
     else $display("FAIL jl2_fv_sim");
   end
