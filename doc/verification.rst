@@ -235,7 +235,150 @@ FENCE, the ageing of install ops and queue entries, CLEAN and INVAL, and
 more than one way, because two lines in two ways never evict. With one way
 the second MSHR can never reserve a way, so the file has one entry.
 
-6 Checkers
+6 Formal proofs
+===============
+
+The SymbiYosys harness in ``dv/formal/`` instantiates two ``jl2_top`` beside
+a home node for two lines (``jl2_fv_home.sv``), with the parameters listed
+below. Every free choice of the cores and the home is an input of
+``jl2_fv_top``, so the solver picks it anew in every cycle.
+
+=============== ===== ==========================================
+Parameter       Value Note
+=============== ===== ==========================================
+``CAPACITY``    256   Two sets
+``WAYS``        2
+``MSHRS``       2
+``IQ_DEPTH``    2
+``VICTIMS``     2     Lowest value of the range
+``SNOOP_DEPTH`` 2     Lowest value of the range
+``PADDR_WIDTH`` 32    Lowest value of the range
+=============== ===== ==========================================
+
+Each core (``jl2_fv_core.sv``) offers any operation code, size, AMO function
+and byte mask on either line with a free offset, holds a refused request
+unchanged, and reuses an ID only after the last transfer of its response.
+IDs are limited to four, so at most four requests of one core are
+outstanding. Response ready is free. The second line sits in the set of the
+first or in the other set, chosen during reset. Store and grant data are two
+free bits repeated across the beat, and no property reads data. The APB port
+is idle.
+
+The home keeps the rules of section 6.5 of the interface specification. It
+queues up to two messages per cache on each outbound link, lends credits
+only against free queue slots and takes queue heads at free times. Requests
+of one cache are served in arrival order, one transaction per line. Snoops
+go only to listed caches, grants follow rule 4 (a ReadShared with no other
+holder is granted S or E freely), every Writeback gets one WbAck, and
+Writeback data in state I or from a cache that no longer owns the line is
+dropped. On an idle line the home may also probe a listed cache with either
+snoop. Every message toward a cache waits for a credit and a free choice,
+and the two grant beats come in either order. A message the home does not
+expect sets ``home_error``, which the harness check ``a_home_rules`` holds
+low together with a check that every line sent is one of the two.
+
+The properties are listed below. Each is one expression over registered
+state, with helper registers in the harness where it spans cycles, and each
+is checked from the end of the reset walk of both caches, because the tags
+hold no lines before it.
+
+================ ================= ==================================================
+Property         Assertion         Statement
+================ ================= ==================================================
+Single ownership a_single_owner    Per line, at most one cache in E, O or M, and no
+                                   S beside E or M. The state of a cache is that of
+                                   its core tag copy, else that of a victim entry
+                                   that answers snoops, and I while an
+                                   invalidation of the line is queued. Within one
+                                   cache no line is in two ways, or in the tags
+                                   and a victim entry at once
+Dirty data once  a_dirty_once      Memory is stale from the first M or O copy (tags
+                                   or victim entry) until the home writes it.
+                                   Dropped: a stale line that is quiet (no home
+                                   transaction, queued message, MSHR, victim or
+                                   snoop entry names it) still has an M or O copy.
+                                   Twice: the home never writes memory that is
+                                   current, dirty Writeback data never comes from a
+                                   cache that no longer owns the line, and two
+                                   caches never hold M or O at once
+Queued silence   a_queued_silent   No request, CompAck or Writeback data for a line
+                                   that was queued for invalidation in the cycle
+                                   before
+Retire bound     a_retire_bound    An MSHR whose grant is complete retires or sends
+                                   its next request within 133 counted cycles
+                                   (section 6.2 of the interface specification)
+================ ================= ==================================================
+
+Each property was seen to fail on a deliberately broken copy of the RTL (of
+the checker, for the retire bound) in a random simulation of the harness
+with Verilator (20,000 cycles per seed),
+while the unchanged RTL passed on ten seeds. The broken copies are listed
+below. With the EvictClean fault two of the three runs stopped making
+requests before a dirty line fell quiet, so nothing was checked there.
+
+================ ====================================================== =========
+Property         Broken copy                                            Caught on
+================ ====================================================== =========
+Single ownership A SnpShared leaves an E line in E                      3 of 3
+                                                                        seeds
+Dirty data once  A dirty victim sends EvictClean instead of Writeback   1 of 3
+                                                                        seeds
+Queued silence   The MSHR request ignores the invalidation queue        3 of 3
+                                                                        seeds
+Retire bound     A copy of jl2_retire_chk with the bound set to 3       3 of 3
+                                                                        seeds
+================ ====================================================== =========
+
+``make formal`` reads the harness once with Yosys, then runs the jobs of
+``dv/formal/jl2_fv.sby`` one after another, each limited to 540 s, and
+prints one result line per property. A property is proved by k-induction
+(smtbmc with yices) or by abc pdr. A bounded result means that no failure
+exists within that many cycles after reset, which is not a proof. The
+results below were recorded on an 8-core host with a load average near 40,
+with the induction jobs of own, dirty and retire limited to 480 s.
+
+================ ============================ ===================== =====================
+Property         k-induction                  abc pdr               Result
+================ ============================ ===================== =====================
+Single ownership Base case passed to depth    @OWN_PDR@             Bounded to depth 20
+                 20, induction undecided at
+                 length 11 when time ran out
+Dirty data once  Base case passed to depth    @DIRTY_PDR@           Bounded to depth 23
+                 23, induction undecided at
+                 length 11
+Queued silence   Proved, depth 6 (the         Not run               Proved
+                 induction holds at length 3)
+Retire bound     Base case passed to depth    @RETIRE_PDR@          Bounded to depth 28
+                 28, induction undecided at
+                 length 12
+================ ============================ ===================== =====================
+
+The first grant reaches a cache about 12 cycles after reset, so a depth of
+20 to 28 covers one or two transactions per line with their snoops. The
+retire bound counts 133 cycles, so no violation of it can appear within
+that depth, and its bounded result checks nothing beyond the counter.
+Single ownership and dirty data need invariants over the MSHR, victim,
+snoop queue and pipeline state to become inductive, and those were not
+written. @COVERS@
+
+The same properties run in simulation as listed below.
+
+================ ==============================================================
+Property         Verilator check
+================ ==============================================================
+Single ownership The ownership check of the reference model, fed by
+                 jl2_coh_chk, jl2_sys_vb_chk and jl2_sys_iq_chk, with the same
+                 state per cache and the same three rules
+Dirty data once  None. jl2_top_chk checks dirty data at the ports only: no
+                 EvictClean, clean SnpResp or Writeback data in state I for a
+                 line it saw made dirty, and no dirty Writeback data from a
+                 cache that gave the line away
+Queued silence   The three assertions of jl2_sys_iq_chk, on the same messages
+                 against the queue of the cycle before
+Retire bound     jl2_retire_chk, the same module the harness reads
+================ ==============================================================
+
+7 Checkers
 ==========
 
 The bound checkers in ``dv/checkers/`` are compiled into all testbench
@@ -246,9 +389,10 @@ Checker            Bound to       Checks
 ================== ============== ==========================================================
 jl2_top_chk        jl2_top        Valid/ready stability, known values on valid outputs,
                                   credits on every link, one response per request ID,
-                                  ownership seen at the ports, the retire bound (48 cycles
-                                  from the last fill beat to CompAck, stalls excluded) and a
-                                  watchdog on every request, transaction and snoop
+                                  ownership seen at the ports, CompAck within 51 + 9 ×
+                                  MSHRS cycles of the last fill beat (64 more after an LR,
+                                  stalls excluded) and a watchdog on every request,
+                                  transaction and snoop
 jl2_core_if_chk    jl2_core_if    Ready low in reset, in the walk and behind a FENCE, the
                                   input queue bound, no FENCE or ERROR passed to the
                                   pipeline, response slots reserved before use, responses
@@ -288,9 +432,11 @@ jl2_sys_iq_chk     jl2_inv_queue  No message for a queued line, and a mirror of 
                                   for the ownership check
 jl2_sys_vb_chk     jl2_victim_buf Mirror of the victim buffer for the ownership check
 jl2_coh_chk        jl2_tag_array  Mirror of the core tag copy for the ownership check
+jl2_retire_chk     jl2_top        The MSHR retire bound of the interface specification
+                                  (section 6.2), also read by the formal harness
 ================== ============== ==========================================================
 
-7 Tests
+8 Tests
 =======
 
 Each test prints ``PASS <name>`` or ``FAIL <name>``. The directed tests of
@@ -498,10 +644,10 @@ At the end every line is compared between every cache and the home
 directory, then taken by INVAL from cache 0, and the memory of each line is
 checked against the reference model with every cache holding it in I.
 
-Tests of the parameter range at its middle, of each cover point and of the
-formal properties are not yet written.
+Tests of the parameter range at its middle and of each cover point are not
+yet written.
 
-8 Cover points
+9 Cover points
 ==============
 
 The cover points below exist as ``cover property`` statements in the bound
@@ -522,32 +668,37 @@ c_install_write    jl2_req_pipe_chk   An install writes the banks
 c_irq              jl2_regs_chk       irq is raised
 ================== ================== ======================================================
 
-9 Running
-=========
+10 Running
+==========
 
 The make targets are listed below. The CI script (``.ci/run``) runs ``make
 lint``, ``make test`` and ``make elab`` from a clean clone, and the Murphi
 models run outside CI.
 
-============== ==============================================================
-Target         Runs
-============== ==============================================================
-``make lint``  Verilator ``--lint-only -Wall`` and slang on the builds
-               default, small, large, layout and formal
-``make test``  Builds all testbench configurations with Verilator
-               (assertions on, random initial values) and runs each entry of the test lists with its seeds. Known failures are listed in
-               ``dv/tests/known_failures.txt``
-``make elab``  Yosys reads the default and formal builds and fails on any
-               latch, combinational loop, undriven or multiply driven net
-``make model`` The four Murphi runs of section 5 with rumur, outside CI
-============== ==============================================================
+================ ==============================================================
+Target           Runs
+================ ==============================================================
+``make lint``    Verilator ``--lint-only -Wall`` and slang on the builds
+                 default, small, large, layout and formal
+``make test``    Builds all testbench configurations with Verilator
+                 (assertions on, random initial values) and runs each entry of
+                 the test lists with its seeds. Known failures are listed in
+                 ``dv/tests/known_failures.txt``
+``make elab``    Yosys reads the default and formal builds and fails on any
+                 latch, combinational loop, undriven or multiply driven net
+``make model``   The four Murphi runs of section 5 with rumur, outside CI
+``make formal``  The SymbiYosys jobs of section 6 one after another, outside
+                 CI, then one result line per property. Fails unless every
+                 property is proved
+================ ==============================================================
 
-10 Results
+11 Results
 ==========
 
 The performance tests below were run from the testbench that ``make test``
 builds (build one, seed 1), and printed these figures. ``make model`` passed
-all four runs, with the states and times of section 5. No complete run of
+all four runs, with the states and times of section 5. The results of
+``make formal`` are in section 6. No complete run of
 ``make test``, ``make lint`` or ``make elab`` is recorded here yet.
 
 ================= ========================================= =================

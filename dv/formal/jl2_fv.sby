@@ -21,7 +21,8 @@ cover:  mode cover
 deep:   depth 40
 short:  depth 6
 cover:  depth 30
-timeout 600
+~pdr:   timeout 540
+pdr:    timeout 480
 multiclock off
 
 [engines]
@@ -38,6 +39,8 @@ queued: chformal -remove t:$check c:*a_queued_silent %d
 retire: chformal -remove t:$check c:*a_retire_bound %d
 home:   chformal -remove t:$check c:*a_home_rules %d
 cover:  chformal -remove t:$check c:*c_* %d
+# The AIGER writer takes no x bits, so they become free values.
+pdr:    setundef -anyseq
 
 [files]
 ../../build/formal/jl2_fv.il

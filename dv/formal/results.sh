@@ -40,13 +40,13 @@ for p in $properties; do
   pdr=$build/${p}_pdr
   s_ind=$(status_of "$ind")
   s_pdr=$(status_of "$pdr")
-  if [ "$s_ind" = MISSING ] || [ "$s_pdr" = MISSING ]; then
-    result="missing (induction $s_ind, pdr $s_pdr)"
-    unproved=1
-  elif [ "$s_ind" = PASS ]; then
+  if [ "$s_ind" = PASS ]; then
     result="proved (k-induction, depth $(awk '$1 == "depth" {print $2}' "$ind/config.sby" | tail -n 1))"
   elif [ "$s_pdr" = PASS ]; then
     result="proved (abc pdr)"
+  elif [ "$s_ind" = MISSING ] || [ "$s_pdr" = MISSING ]; then
+    result="missing (induction $s_ind, pdr $s_pdr)"
+    unproved=1
   elif [ "$s_ind" = FAIL ] && grep -q "returned FAIL for basecase\|returned FAIL$" "$ind/logfile.txt"; then
     result="failed with trace $(trace_of "$ind")"
     unproved=1
