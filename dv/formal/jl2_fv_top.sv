@@ -43,11 +43,15 @@ module jl2_fv_top (
   localparam int SNOOP_DEPTH = 2;
   localparam int PADDR_WIDTH = 32;
 
-  localparam int SETS    = CAPACITY / (64 * WAYS);
   localparam int SET_W   = 1;
   localparam int LINE_W  = PADDR_WIDTH - 6;
   localparam int TAG_W   = LINE_W - SET_W;
   localparam int ENTRY_W = TAG_W + 3;
+
+  // Entry encodings of the victim buffer and the snoop engine
+  localparam logic [1:0] VB_KIND_RESERVE = 2'd1;
+  localparam logic [2:0] VB_PH_FREE      = 3'd4;
+  localparam logic [2:0] SNOOP_FREE      = 3'd0;
 
   // ==========================================================================
   // Reset and the two lines
@@ -357,8 +361,8 @@ module jl2_fv_top (
           if (g_cache[c].u_l2.u_victim_buf.busy_reg[v] &&
               g_cache[c].u_l2.u_victim_buf.line_reg[v] == line) begin
             entries_busy[c][l] = 1'b1;
-            if (g_cache[c].u_l2.u_victim_buf.kind_reg[v] != 2'd1 &&
-                g_cache[c].u_l2.u_victim_buf.phase_reg[v] != 3'd4 &&
+            if (g_cache[c].u_l2.u_victim_buf.kind_reg[v] != VB_KIND_RESERVE &&
+                g_cache[c].u_l2.u_victim_buf.phase_reg[v] != VB_PH_FREE &&
                 is_dirty(g_cache[c].u_l2.u_victim_buf.state_reg[v]))
               dirty_held[c][l] = 1'b1;
           end
@@ -381,7 +385,7 @@ module jl2_fv_top (
       end
 
       for (genvar s = 0; s < SNOOP_DEPTH; s++) begin : g_snoop
-        assign snoop_busy[s] = g_cache[c].u_l2.u_snoop.ent_state_reg[s*3+:3] != 3'd0 &&
+        assign snoop_busy[s] = g_cache[c].u_l2.u_snoop.ent_state_reg[s*3+:3] != SNOOP_FREE &&
             g_cache[c].u_l2.u_snoop.ent_line_reg[s*LINE_W+:LINE_W] == line;
       end
     end

@@ -68,7 +68,10 @@ done
 # Harness checks: every cover reached, no home rule broken
 s=$(status_of "$build/reach")
 [ "$s" = PASS ] || unproved=1
-printf "%-32s %s\n" "harness covers" "$( [ "$s" = PASS ] && echo "all reached" || echo "$s")"
+reached=$(grep -o "Reached cover statement in step [0-9]* at jl2_fv_top: [a-z_]*" \
+  "$build/reach/logfile.txt" 2>/dev/null | awk '{printf "%s%s (step %s)", sep, $NF, $6; sep = ", "}')
+printf "%-32s %s\n" "harness covers" \
+  "$( [ "$s" = PASS ] && echo "all reached" || echo "$s"), reached: ${reached:-none}"
 s=$(status_of "$build/home_bmc")
 [ "$s" = PASS ] || unproved=1
 printf "%-32s %s\n" "harness home rules" \
