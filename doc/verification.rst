@@ -330,28 +330,29 @@ Retire bound     A copy of jl2_retire_chk with the bound set to 3       3 of 3
 ================ ====================================================== =========
 
 ``make formal`` reads the harness once with Yosys, then runs the jobs of
-``dv/formal/jl2_fv.sby`` one after another, each limited to 540 s, and
-prints one result line per property. A property is proved by k-induction
-(smtbmc with yices) or by abc pdr. A bounded result means that no failure
-exists within that many cycles after reset, which is not a proof. The
-results below were recorded on an 8-core host with a load average near 40,
-with the induction jobs of own, dirty and retire limited to 480 s.
+``dv/formal/jl2_fv.sby`` one after another, each limited to 540 s (pdr jobs
+to 480 s), and prints one result line per property. A property is proved by
+k-induction (smtbmc with yices) or by abc pdr. A bounded result means that
+no failure exists within that many cycles after reset, which is not a
+proof. The results below were recorded on an 8-core host with a load
+average near 40. The induction jobs of single ownership, dirty data and the
+retire bound were limited to 480 s, elaboration included.
 
-================ ============================ ===================== =====================
-Property         k-induction                  abc pdr               Result
-================ ============================ ===================== =====================
-Single ownership Base case passed to depth    @OWN_PDR@             Bounded to depth 20
-                 20, induction undecided at
-                 length 11 when time ran out
-Dirty data once  Base case passed to depth    @DIRTY_PDR@           Bounded to depth 23
-                 23, induction undecided at
+================ ============================ ====================== =====================
+Property         k-induction                  abc pdr                Result
+================ ============================ ====================== =====================
+Single ownership Base case passed to depth    Did not run, the AIGER Bounded to depth 20
+                 20, induction undecided at   export stopped on x
+                 length 11 when time ran out  bits
+Dirty data once  Base case passed to depth    Did not run, same      Bounded to depth 23
+                 23, induction undecided at   export error
                  length 11
-Queued silence   Proved, depth 6 (the         Not run               Proved
+Queued silence   Proved, depth 6 (the         Not needed             Proved
                  induction holds at length 3)
-Retire bound     Base case passed to depth    @RETIRE_PDR@          Bounded to depth 28
+Retire bound     Base case passed to depth    Not run                Bounded to depth 28
                  28, induction undecided at
                  length 12
-================ ============================ ===================== =====================
+================ ============================ ====================== =====================
 
 The first grant reaches a cache about 12 cycles after reset, so a depth of
 20 to 28 covers one or two transactions per line with their snoops. The
@@ -359,7 +360,17 @@ retire bound counts 133 cycles, so no violation of it can appear within
 that depth, and its bounded result checks nothing beyond the counter.
 Single ownership and dirty data need invariants over the MSHR, victim,
 snoop queue and pipeline state to become inductive, and those were not
-written. @COVERS@
+written. The second attempt with abc pdr did not start, because the AIGER
+export found x bits that ``setundef -anyseq`` in the job script did not
+remove, so the induction above is the only attempt that ran.
+
+The cover job reached an accepted core request (step 6), a core response
+(step 8), a fabric request (step 10) and a grant beat (step 13) before its
+540 s ran out at step 24. An M grant, a memory write, a queued invalidation
+and dirty snoop data were not reached in that time. An earlier and longer
+run of the same covers reached the queued invalidation at step 26. The
+random run of the harness (``make formal-sim``) makes about 1,250 fabric
+requests and 230 memory writes in 20,000 cycles per seed.
 
 The same properties run in simulation as listed below.
 
@@ -698,8 +709,8 @@ Target           Runs
 The performance tests below were run from the testbench that ``make test``
 builds (build one, seed 1), and printed these figures. ``make model`` passed
 all four runs, with the states and times of section 5. The results of
-``make formal`` are in section 6. No complete run of
-``make test``, ``make lint`` or ``make elab`` is recorded here yet.
+``make formal`` are in section 6. No complete run of ``make test``,
+``make lint`` or ``make elab`` is recorded here yet.
 
 ================= ========================================= =================
 Test              Figure                                    Target
