@@ -369,8 +369,10 @@ The cover job reached an accepted core request (step 6), a core response
 540 s ran out at step 24. An M grant, a memory write, a queued invalidation
 and dirty snoop data were not reached in that time. An earlier and longer
 run of the same covers reached the queued invalidation at step 26. The
-random run of the harness (``make formal-sim``) makes about 1,250 fabric
-requests and 230 memory writes in 20,000 cycles per seed.
+random run of the harness (``make formal-sim``, ten seeds of 20,000
+cycles) passed every seed with about 1,250 fabric requests and 230 memory
+writes each. Its longest retire wait was 70 counted cycles, against the
+bound of 133.
 
 The same properties run in simulation as listed below.
 
