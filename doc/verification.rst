@@ -362,7 +362,10 @@ Single ownership and dirty data need invariants over the MSHR, victim,
 snoop queue and pipeline state to become inductive, and those were not
 written. The second attempt with abc pdr did not start, because the AIGER
 export found x bits that ``setundef -anyseq`` in the job script did not
-remove, so the induction above is the only attempt that ran.
+remove, so the induction above is the only attempt that ran. The pdr jobs of dirty
+data and the retire bound were not started in the recorded session, so the
+results script lists those two properties as missing. The harness check of
+the home rules ran without a failure to depth 21, when its time ran out.
 
 The cover job reached an accepted core request (step 6), a core response
 (step 8), a fabric request (step 10) and a grant beat (step 13) before its

@@ -75,7 +75,7 @@ printf "%-32s %s\n" "harness covers" \
 s=$(status_of "$build/home_bmc")
 [ "$s" = PASS ] || unproved=1
 printf "%-32s %s\n" "harness home rules" \
-  "$( [ "$s" = PASS ] && echo "bounded to depth $(base_depth "$build/home_bmc")" || echo "$s")"
+  "$( [ "$s" = PASS ] || [ "$s" = TIMEOUT ] && echo "bounded to depth $(base_depth "$build/home_bmc") ($s)" || echo "$s")"
 
 if [ $unproved -ne 0 ]; then
   echo "formal: not every property is proved"
