@@ -1,0 +1,55 @@
+# ============================================================================
+# config.mk : OpenROAD flow settings for jl2_top on ASAP7
+# ============================================================================
+# Read by the stock flow for make synth and make pnr. JL2_BUILD names the
+# build and JL2_TOP_PARAMS holds its top parameters as name/value pairs.
+
+JL2_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+JL2_BUILD      ?= default
+JL2_TOP_PARAMS ?=
+
+# ============================================================================
+# Design
+# ============================================================================
+export PLATFORM        = asap7
+export DESIGN_NAME     = jl2_top
+export DESIGN_NICKNAME = jl2_$(JL2_BUILD)
+
+export VERILOG_FILES        = $(addprefix $(JL2_ROOT)/,$(shell grep -v -e '^+' -e '^\#' -e '^$$' $(JL2_ROOT)/rtl/jl2_rtl.f))
+export VERILOG_INCLUDE_DIRS = $(JL2_ROOT)/rtl/include
+export VERILOG_TOP_PARAMS   = $(JL2_TOP_PARAMS)
+export SDC_FILE             = $(JL2_ROOT)/syn/jl2_top.sdc
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# ============================================================================
+# Register-file macros
+# ============================================================================
+JL2_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach m,$(JL2_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(JL2_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# ============================================================================
+# Corners
+# ============================================================================
+# The macro Liberty files hold one corner only, so both corners read them.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Floorplan and placement
+# ============================================================================
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.55
+export MACRO_PLACE_HALO   = 2 2

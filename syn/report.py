@@ -1,0 +1,242 @@
+#!/usr/bin/env python3
+# ============================================================================
+# report.py : figures from the OpenROAD flow reports
+# ============================================================================
+import json
+import re
+import sys
+from pathlib import Path
+
+MACRO_PREFIX = "fakeregfile_"
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+def parse_number(text, path, what):
+    try:
+        return float(text)
+    except ValueError:
+        raise ReportError(f"{path}: cannot parse {what} from '{text}'")
+
+
+# ============================================================================
+# Synthesis statistics
+# ============================================================================
+def synth_stat(path):
+    text = read_text(path)
+    cells = None
+    area = None
+    macros = {}
+    for line in text.splitlines():
+        match = re.match(r"^\s*(\d+)\s+\S+\s+cells$", line)
+        if match:
+            cells = int(match.group(1))
+            continue
+        match = re.match(rf"^\s*(\d+)\s+\S+\s+({MACRO_PREFIX}\w+)$", line)
+        if match:
+            macros[match.group(2)] = int(match.group(1))
+            continue
+        match = re.match(r"^\s*Chip area for (?:module|top module) '\\?jl2_top': (\S+)$", line)
+        if match:
+            area = parse_number(match.group(1), path, "chip area")
+    if cells is None:
+        raise ReportError(f"{path}: no cell count line")
+    if area is None:
+        raise ReportError(f"{path}: no chip area line")
+    return cells, area, macros
+
+
+# ============================================================================
+# Sectioned reports
+# ============================================================================
+# Written by syn/synth_timing.tcl and syn/pnr_timing.tcl as "== name" headers
+def sections(path, required):
+    text = read_text(path)
+    found = {}
+    name = None
+    for line in text.splitlines():
+        if line.startswith("== "):
+            name = line[3:].strip()
+            found[name] = []
+        elif name is not None and line.strip():
+            found[name].append(line.strip())
+    for section in required + ["end"]:
+        if section not in found:
+            raise ReportError(f"{path}: section '{section}' missing")
+    return found
+
+
+def single_value(found, section, path):
+    lines = found[section]
+    if len(lines) != 1:
+        raise ReportError(f"{path}: section '{section}' holds {len(lines)} lines, expected one")
+    return parse_number(lines[0], path, section)
+
+
+def worst_paths(found, path, expected):
+    paths = []
+    for line in found["worst_paths"]:
+        fields = line.split()
+        if len(fields) != 4:
+            raise ReportError(f"{path}: cannot parse path line '{line}'")
+        slack = parse_number(fields[0], path, "path slack")
+        try:
+            depth = int(fields[1])
+        except ValueError:
+            raise ReportError(f"{path}: cannot parse path depth '{fields[1]}'")
+        paths.append((slack, depth, fields[2], fields[3]))
+    if len(paths) < expected:
+        raise ReportError(f"{path}: {len(paths)} paths listed, expected {expected}")
+    return paths
+
+
+# ============================================================================
+# make synth
+# ============================================================================
+def report_synth(build, reports):
+    stat_path = reports / "synth_stat.txt"
+    timing_path = reports / "jl2_synth_timing.rpt"
+    cells, area, macros = synth_stat(stat_path)
+    found = sections(timing_path, ["corner", "clock_period", "worst_slack", "tns", "worst_paths"])
+    corner = found["corner"][0] if len(found["corner"]) == 1 else None
+    if corner is None:
+        raise ReportError(f"{timing_path}: cannot parse corner")
+    period = single_value(found, "clock_period", timing_path)
+    worst = single_value(found, "worst_slack", timing_path)
+    tns = single_value(found, "tns", timing_path)
+    paths = worst_paths(found, timing_path, 20)
+
+    macro_list = ", ".join(f"{count} {name}" for name, count in sorted(macros.items())) or "none"
+    print(f"synth {build}")
+    print(f"  cells            {cells}")
+    print(f"  area             {area:.1f} um2")
+    print(f"  macros           {sum(macros.values())} ({macro_list})")
+    print(f"  clock period     {period:.0f} ps")
+    print(f"  worst slack {corner:<4} {worst:.1f} ps")
+    print(f"  TNS {corner:<12} {tns:.1f} ps")
+    print(f"  worst paths ({corner}, reset paths excluded before placement)")
+    print(f"    {'slack':>9} {'depth':>5}  start -> end")
+    for slack, depth, start, end in paths:
+        print(f"    {slack:>9.1f} {depth:>5}  {start} -> {end}")
+
+
+# ============================================================================
+# make pnr
+# ============================================================================
+def metric(metrics, key, path):
+    if key not in metrics:
+        raise ReportError(f"{path}: metric '{key}' missing")
+    try:
+        return float(metrics[key])
+    except (TypeError, ValueError):
+        raise ReportError(f"{path}: cannot parse metric '{key}'")
+
+
+def power_by_corner(path):
+    text = read_text(path)
+    power = {}
+    corner = None
+    for line in text.splitlines():
+        match = re.match(r"^Corner: (\S+)$", line.strip())
+        if match:
+            corner = match.group(1)
+            continue
+        if corner and line.strip().startswith("Total"):
+            fields = line.split()
+            if len(fields) < 5:
+                raise ReportError(f"{path}: cannot parse power line '{line.strip()}'")
+            power[corner] = parse_number(fields[4], path, "total power")
+            corner = None
+    return power
+
+
+def route_drc_count(path):
+    text = read_text(path)
+    counts = re.findall(r"Number of violations = (\d+)", text)
+    if not counts:
+        raise ReportError(f"{path}: no violation count from the detailed router")
+    return int(counts[-1])
+
+
+def report_pnr(build, reports):
+    logs = Path(str(reports).replace("/reports/", "/logs/"))
+    timing_path = reports / "jl2_pnr_timing.rpt"
+    found = sections(timing_path, ["corners", "setup_ws", "setup_tns", "hold_ws", "hold_tns"])
+    corners = found["corners"][0].split() if len(found["corners"]) == 1 else []
+    if sorted(corners) != ["BC", "WC"]:
+        raise ReportError(f"{timing_path}: corners '{' '.join(corners)}', expected WC and BC")
+    figures = {}
+    for section in ["setup_ws", "setup_tns", "hold_ws", "hold_tns"]:
+        values = {}
+        for line in found[section]:
+            fields = line.split()
+            if len(fields) != 2 or fields[0] not in corners:
+                raise ReportError(f"{timing_path}: cannot parse '{line}' in '{section}'")
+            values[fields[0]] = parse_number(fields[1], timing_path, section)
+        if sorted(values) != sorted(corners):
+            raise ReportError(f"{timing_path}: section '{section}' lacks a corner")
+        figures[section] = values
+
+    metrics_path = logs / "6_report.json"
+    metrics = json.loads(read_text(metrics_path))
+    core_area = metric(metrics, "finish__design__core__area", metrics_path)
+    utilization = metric(metrics, "finish__design__instance__utilization", metrics_path)
+    cells = metric(metrics, "finish__design__instance__count__stdcell", metrics_path)
+    macros = metric(metrics, "finish__design__instance__count__macros", metrics_path)
+
+    power = power_by_corner(reports / "6_finish.rpt")
+    for corner in corners:
+        if corner not in power:
+            raise ReportError(f"{reports / '6_finish.rpt'}: no power total for corner {corner}")
+    drc = route_drc_count(logs / "5_2_route.log")
+
+    gds = Path(str(reports).replace("/reports/", "/results/")) / "6_final.gds"
+    if not gds.is_file():
+        raise ReportError(f"missing layout {gds}")
+
+    print(f"pnr {build}")
+    for corner in corners:
+        print(f"  setup slack {corner}   {figures['setup_ws'][corner]:.1f} ps, "
+              f"TNS {figures['setup_tns'][corner]:.1f} ps")
+        print(f"  hold slack {corner}    {figures['hold_ws'][corner]:.1f} ps, "
+              f"TNS {figures['hold_tns'][corner]:.1f} ps")
+    print(f"  core area        {core_area:.1f} um2")
+    print(f"  utilization      {utilization * 100:.1f} %")
+    print(f"  standard cells   {cells:.0f}")
+    print(f"  macros           {macros:.0f}")
+    for corner in corners:
+        print(f"  power {corner}         {power[corner] * 1e3:.3f} mW")
+    print(f"  router DRC       {drc}")
+    print(f"  GDS              {gds}")
+
+
+def main():
+    if len(sys.argv) < 3 or sys.argv[1] not in ("synth", "pnr"):
+        print("usage: report.py synth|pnr build=reports_dir ...", file=sys.stderr)
+        return 2
+    mode = sys.argv[1]
+    try:
+        for argument in sys.argv[2:]:
+            build, _, folder = argument.partition("=")
+            if not folder:
+                raise ReportError(f"argument '{argument}' is not build=reports_dir")
+            if mode == "synth":
+                report_synth(build, Path(folder))
+            else:
+                report_pnr(build, Path(folder))
+    except ReportError as error:
+        print(f"report: {error}", file=sys.stderr)
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
