@@ -203,7 +203,7 @@ module jl2_fv_home #(
     return (state == `JL2_ST_M) || (state == `JL2_ST_O);
   endfunction
 
-  // Queue shift by one, head at index 0
+  // Queue count less one
   function automatic logic [QW-1:0] dec(input logic [QW-1:0] value);
     return value - QW'(1);
   endfunction
