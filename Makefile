@@ -116,3 +116,4 @@ clean:
 -include model/model.mk
 include dv/regress.mk
 include dv/formal/formal.mk
+include syn/syn.mk

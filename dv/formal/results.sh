@@ -20,10 +20,11 @@ status_of() {
 base_depth() {
   local log=$1/logfile.txt
   [ -f "$log" ] || { echo 0; return; }
-  if grep -q "returned pass for basecase" "$log"; then
+  if grep -q "returned pass for basecase\|returned pass$" "$log"; then
     awk '$1 == "depth" {print $2}' "$1/config.sby" | tail -n 1
   else
-    grep -o "engine_0.basecase: .*Checking assertions in step [0-9]*" "$log" |
+    # Step n is checked once the solver has moved on to step n + 1
+    grep -o "engine_0[.a-z]*: .*Checking assumptions in step [0-9]*" "$log" |
       awk '{n = $NF} END {print (n == "" ? 0 : n)}'
   fi
 }
@@ -43,6 +44,9 @@ for p in $properties; do
     result="proved (k-induction, depth $(awk '$1 == "depth" {print $2}' "$ind/config.sby" | tail -n 1))"
   elif [ "$s_pdr" = PASS ]; then
     result="proved (abc pdr)"
+  elif [ "$s_ind" = MISSING ] || [ "$s_pdr" = MISSING ]; then
+    result="missing (induction $s_ind, pdr $s_pdr)"
+    unproved=1
   elif [ "$s_ind" = FAIL ] && grep -q "returned FAIL for basecase\|returned FAIL$" "$ind/logfile.txt"; then
     result="failed with trace $(trace_of "$ind")"
     unproved=1
@@ -64,11 +68,14 @@ done
 # Harness checks: every cover reached, no home rule broken
 s=$(status_of "$build/reach")
 [ "$s" = PASS ] || unproved=1
-printf "%-32s %s\n" "harness covers" "$( [ "$s" = PASS ] && echo "all reached" || echo "$s")"
+reached=$(grep -o "Reached cover statement in step [0-9]* at jl2_fv_top: [a-z_]*" \
+  "$build/reach/logfile.txt" 2>/dev/null | awk '{printf "%s%s (step %s)", sep, $NF, $6; sep = ", "}')
+printf "%-32s %s\n" "harness covers" \
+  "$( [ "$s" = PASS ] && echo "all reached" || echo "$s"), reached: ${reached:-none}"
 s=$(status_of "$build/home_bmc")
 [ "$s" = PASS ] || unproved=1
 printf "%-32s %s\n" "harness home rules" \
-  "$( [ "$s" = PASS ] && echo "bounded to depth $(base_depth "$build/home_bmc")" || echo "$s")"
+  "$( [ "$s" = PASS ] || [ "$s" = TIMEOUT ] && echo "bounded to depth $(base_depth "$build/home_bmc") ($s)" || echo "$s")"
 
 if [ $unproved -ne 0 ]; then
   echo "formal: not every property is proved"
