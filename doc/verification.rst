@@ -26,7 +26,7 @@ until a make target has produced it.
 =============
 
 The testbench top (``dv/tb/jl2_tb_top.sv``) instantiates NCACHES copies of
-``jl2_top`` (1, 2 or 4), one core driver per copy, one fabric model per copy
+``jl2_top`` (one to four), one core driver per copy, one fabric model per copy
 and one home node. The core driver (``jl2_core_drv``) issues requests with
 random idle gaps, stalls ``s_core_rsp_ready`` at random, and checks response
 stability, beat order and ``last``. Each fabric link (``jl2_noc_link``) keeps
@@ -39,18 +39,28 @@ beat order of grant data, and holding Writebacks or the snoops of one line
 at the home.
 
 The testbench builds are listed in ``dv/tb/configs.list`` and shown below.
+Every cache of a build has the same parameters, and a parameter not given
+keeps its default.
 
-========== ===================================================================
-Build      Parameters
-========== ===================================================================
-one        One cache, default parameters
-two        Two caches, default parameters
-four       Four caches, default parameters
-small      One cache, CAPACITY 65536, WAYS 4, MSHRS 4, IQ_DEPTH 0, VICTIMS 2,
-           SNOOP_DEPTH 2, PADDR_WIDTH 32
-large      One cache, CAPACITY 1048576, WAYS 16, MSHRS 32, PADDR_WIDTH 52
-tiny       Two caches, CAPACITY 256, WAYS 2, MSHRS 2
-========== ===================================================================
+====== ====== ======== ==== ===== ======== ======= =========== =========== =====
+Build  Caches CAPACITY WAYS MSHRS IQ_DEPTH VICTIMS SNOOP_DEPTH PADDR_WIDTH Sets
+====== ====== ======== ==== ===== ======== ======= =========== =========== =====
+one    1      262144   8    16    8        8       8           48          512
+two    2      262144   8    16    8        8       8           48          512
+four   4      262144   8    16    8        8       8           48          512
+small  2      65536    4    4     0        2       2           32          256
+large  2      1048576  16   32    8        8       8           52          1024
+sets64 4      65536    16   32    1        8       2           52          64
+sets4k 2      1048576  4    4     4        2       8           32          4096
+tiny   2      256      2    2     8        8       8           48          2
+====== ====== ======== ==== ===== ======== ======= =========== =========== =====
+
+The product range of the interface specification (section 2) is covered as
+follows. CAPACITY, WAYS and MSHRS take both ends and the middle, IQ_DEPTH
+takes 0, 1, 4 and 8, and VICTIMS, SNOOP_DEPTH and PADDR_WIDTH take both ends.
+The builds sets64 and sets4k also reach the fewest and the most sets of the
+range. The tiny build is below the product range and matches the formal
+build.
 
 3 Home model
 ============
@@ -425,8 +435,48 @@ model_store_between_loads   LOAD, STORE, LOAD to one line under an S tiny (1 2 3
                             grant, CompAck before the Upgrade        two (1 2)
 =========================== ======================================== ==================
 
-Tests of the parameter range at its middle, of each cover point and of the
-formal properties are not yet written.
+The tests below exercise the resources that the parameters size. They are
+in ``dv/tests/tests_param.svh`` and watch the ports of cache 0. Each runs on
+the builds that put its parameter at its ends, listed in
+``dv/tests/param.list``.
+
+============ ================================================== ====================
+Test         Shows                                              Builds
+============ ================================================== ====================
+way_plru     Random hits between misses to one full set. Each   one, small, large,
+             miss evicts exactly one resident line, and never   sets64, sets4k
+             one of the log2(WAYS) lines used last
+mshr_full    MSHRS + 4 misses to empty sets at a 400-cycle      one, small, large,
+             home. Exactly MSHRS are open at the port at once,  sets4k
+             STATUS.MSHRS_BUSY reads MSHRS, and a hit issued
+             behind them is answered first
+victim_full  VICTIMS + 3 misses into dirty sets while the home  one, small, sets64,
+             holds every Writeback. Exactly VICTIMS misses go   sets4k
+             out and are answered, the rest wait, and memory
+             holds every evicted line afterwards
+snoop_full   SnpShared to SNOOP_DEPTH + 3 M lines with no data  one, small, sets64,
+             credit. The cache gives SNOOP_DEPTH snoop credits  sets4k
+             after reset and returns one only after a snoop
+             has sent its SnpResp and both data beats
+iq_full      SnpInv floods on S lines with hits streaming. At   one, small, sets64,
+             no time are more than IQ_DEPTH lines answered I    sets4k
+             without their line-loss notice, so with the queue
+             full or IQ_DEPTH 0 the notice comes first. The
+             queue fills, and FENCE clears it
+addr_top     Two lines that differ only in address bit          one, small, large,
+             PADDR_WIDTH − 1, and the highest line, held,       sets4k
+             snooped, evicted and written back apart
+============ ================================================== ====================
+
+The random test of several caches runs on every build of section 2 that
+holds more than one cache: rand_4c on four and sets64, rand_2c on small,
+large, sets4k and tiny. The snoop bound is measured at both MSHR ends
+(snoop_bound on small and large), and the message-passing test runs at
+IQ_DEPTH 0, 1, 4 and 8 (fence_mp on small, sets64, sets4k and two). The
+directed tests evict_dirty, snp_s_inv_full and snp_victim also run on
+sets64 and sets4k.
+
+Tests of each cover point and of the formal properties are not yet written.
 
 8 Cover points
 ==============
@@ -456,18 +506,42 @@ The make targets are listed below. The CI script (``.ci/run``) runs ``make
 lint``, ``make test`` and ``make elab`` from a clean clone, and the Murphi
 models run outside CI.
 
-============== ==============================================================
-Target         Runs
-============== ==============================================================
-``make lint``  Verilator ``--lint-only -Wall`` and slang on the builds
-               default, small, large, layout and formal
-``make test``  Builds all testbench configurations with Verilator
-               (assertions on, random initial values) and runs each entry of the test lists with its seeds. Known failures are listed in
-               ``dv/tests/known_failures.txt``
-``make elab``  Yosys reads the default and formal builds and fails on any
-               latch, combinational loop, undriven or multiply driven net
-``make model`` The four Murphi runs of section 5 with rumur, outside CI
-============== ==============================================================
+================ ============================================================
+Target           Runs
+================ ============================================================
+``make lint``    Verilator ``--lint-only -Wall`` and slang on the builds
+                 default, small, large, layout and formal
+``make test``    Builds all testbench configurations with Verilator
+                 (assertions on, random initial values) and runs each entry
+                 of the test lists with its seeds. Lists named
+                 ``*_long.list`` are left out. Known failures are listed in
+                 ``dv/tests/known_failures.txt``
+``make elab``    Yosys reads the default and formal builds and fails on any
+                 latch, combinational loop, undriven or multiply driven net
+``make model``   The four Murphi runs of section 5 with rumur, outside CI
+``make regress`` Builds the configurations of ``dv/tests/rand_long.list``
+                 and runs its seeds, three at a time (REGRESS_JOBS), outside
+                 CI. The results go to ``build/regress``
+================ ============================================================
+
+The random tests of several caches run in both places, as listed below.
+Every run of ``make regress`` has twice the operations of a CI run (3000 per
+cache instead of 1500), and its seeds do not overlap those of CI.
+
+======= ======= ================ ============================================
+Test    Build   ``make test``    ``make regress``
+======= ======= ================ ============================================
+rand_4c four    seeds 1 to 4     seeds 101 to 115
+rand_4c sets64  seeds 1 and 2    seeds 101 to 115
+rand_2c small   seeds 1 and 2    seeds 101 to 120
+rand_2c large   seeds 1 and 2    seeds 101 to 115
+rand_2c sets4k  seeds 1 and 2    seeds 101 to 120
+rand_2c tiny    seeds 1 and 2    seeds 101 to 120
+======= ======= ================ ============================================
+
+A failing regression seed is listed in ``dv/tests/known_failures.txt`` as
+``<build>/<test>/<seed>`` until its cause is fixed, so that one seed does
+not hide failures of the other seeds of the same test.
 
 10 Results
 ==========
