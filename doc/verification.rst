@@ -519,12 +519,14 @@ Target           Runs
 ``make elab``    Yosys reads the default and formal builds and fails on any
                  latch, combinational loop, undriven or multiply driven net
 ``make model``   The four Murphi runs of section 5 with rumur, outside CI
-``make regress`` Builds the configurations of ``dv/tests/rand_long.list``
-                 and runs its seeds, three at a time (REGRESS_JOBS), outside
-                 CI. The results go to ``build/regress``
+``make regress`` Builds the configurations named in ``dv/tests/*_long.list``
+                 and runs their seeds, three at a time (REGRESS_JOBS),
+                 outside CI. The results go to ``build/regress``
 ================ ============================================================
 
-The random tests of several caches run in both places, as listed below.
+The random tests of several caches run in both places, as listed below
+(``dv/tests/param.list``, ``dv/ref/tests.list`` and
+``dv/tests/rand_long.list``).
 Every run of ``make regress`` has twice the operations of a CI run (3000 per
 cache instead of 1500), and its seeds do not overlap those of CI.
 
