@@ -654,26 +654,30 @@ fence_mp    sets64 2000 iterations, no reordering (IQ_DEPTH 1)  none observed
 fence_mp    sets4k 2000 iterations, no reordering (IQ_DEPTH 4)  none observed
 =========== ====== ============================================ =================
 
-The parameter tests of section 7 passed on small, large, sets64 and sets4k
-with seed 1 and printed the figures below.
+The parameter tests of section 7 passed on one, small, large, sets64 and
+sets4k with seed 1 and printed the figures below.
 
-=========== ============= ======================================================
+=========== ============= ==================================================
 Test        Builds        Figure
-=========== ============= ======================================================
+=========== ============= ==================================================
 way_plru    small, sets4k 24 misses, no victim among the last 2 lines used
+way_plru    one           48 misses, no victim among the last 3 lines used
 way_plru    large, sets64 96 misses, no victim among the last 4 lines used
 mshr_full   small, sets4k 4 of 4 misses open at once, STATUS.MSHRS_BUSY 4
+mshr_full   one           16 of 16 misses open at once, STATUS.MSHRS_BUSY 16
 mshr_full   large, sets64 32 of 32 misses open at once, STATUS.MSHRS_BUSY 32
 victim_full small, sets4k 2 misses sent and answered while 2 Writebacks wait
-victim_full sets64        8 misses sent and answered while 8 Writebacks wait
+victim_full one, sets64   8 misses sent and answered while 8 Writebacks wait
 snoop_full  small, sets64 2 snoop credits after reset, 2 snoops held at once
-snoop_full  sets4k        8 snoop credits after reset, 8 snoops held at once
+snoop_full  one, sets4k   8 snoop credits after reset, 8 snoops held at once
 iq_full     small         No line answered before its notice (IQ_DEPTH 0)
 iq_full     sets64        At most 1 line queued, STATUS.IQ_ENTRIES 1
 iq_full     sets4k        At most 4 lines queued, STATUS.IQ_ENTRIES 4
+iq_full     one           At most 8 lines queued, STATUS.IQ_ENTRIES 8
 addr_top    small, sets4k Lines 2^25 apart kept apart at PADDR_WIDTH 32
+addr_top    one           Lines 2^41 apart kept apart at PADDR_WIDTH 48
 addr_top    large, sets64 Lines 2^45 apart kept apart at PADDR_WIDTH 52
-=========== ============= ======================================================
+=========== ============= ==================================================
 
 Each parameter test was also run once against a copy of the RTL with one
 deliberate fault (rows 50 to 55 of ``dv/mutants/mutants.tsv``), and failed
