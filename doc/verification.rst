@@ -475,7 +475,8 @@ The random test of several caches runs on every build of section 2 that
 holds more than one cache: rand_4c on four and sets64, rand_2c on small,
 large, sets4k and tiny. The snoop bound is measured at both MSHR ends
 (snoop_bound on small and large), and the message-passing test runs at
-IQ_DEPTH 0, 1, 4 and 8 (fence_mp on small, sets64, sets4k and two). The
+IQ_DEPTH 0, 1, 4 and 8 (fence_mp on small, iq1, sets4k and two). It needs
+256 sets at least, so it does not run on sets64. The
 directed tests evict_dirty, snp_s_inv_full and snp_victim also run on
 sets64 and sets4k.
 
@@ -640,7 +641,8 @@ snoop_bound       9 cycles at most over 96 snoops           20 at most
 ================= ========================================= =================
 
 The snoop bound and the message-passing test were also run at the ends of
-MSHRS and IQ_DEPTH, seed 1, with the figures below.
+MSHRS and IQ_DEPTH, seed 1, with the figures below. The current fence_mp
+was not run on iq1 and sets4k here.
 
 =========== ====== ============================================ =================
 Test        Build  Figure                                       Target
@@ -649,9 +651,7 @@ snoop_bound small  8 cycles at most over 96 snoops, 4 of 4      20 at most
                    MSHRs busy
 snoop_bound large  9 cycles at most over 96 snoops, 32 of 32    20 at most
                    MSHRs busy
-fence_mp    small  2000 iterations, no reordering (IQ_DEPTH 0)  none observed
-fence_mp    sets64 2000 iterations, no reordering (IQ_DEPTH 1)  none observed
-fence_mp    sets4k 2000 iterations, no reordering (IQ_DEPTH 4)  none observed
+fence_mp    small  2000 iterations, no reordering (IQ_DEPTH 0)  none allowed
 =========== ====== ============================================ =================
 
 The parameter tests of section 7 passed on one, small, large, sets64 and
