@@ -642,7 +642,7 @@ snoop_bound       9 cycles at most over 96 snoops           20 at most
 
 The snoop bound and the message-passing test were also run at the ends of
 MSHRS and IQ_DEPTH, seed 1, with the figures below. The current fence_mp
-was not run on iq1 and sets4k here.
+was not run on sets4k here.
 
 =========== ====== ============================================ =================
 Test        Build  Figure                                       Target
@@ -652,6 +652,7 @@ snoop_bound small  8 cycles at most over 96 snoops, 4 of 4      20 at most
 snoop_bound large  9 cycles at most over 96 snoops, 32 of 32    20 at most
                    MSHRs busy
 fence_mp    small  2000 iterations, no reordering (IQ_DEPTH 0)  none allowed
+fence_mp    iq1    2000 iterations, no reordering (IQ_DEPTH 1)  none allowed
 =========== ====== ============================================ =================
 
 The parameter tests of section 7 passed on one, small, large, sets64 and
@@ -682,3 +683,20 @@ addr_top    large, sets64 Lines 2^45 apart kept apart at PADDR_WIDTH 52
 Each parameter test was also run once against a copy of the RTL with one
 deliberate fault (rows 50 to 55 of ``dv/mutants/mutants.tsv``), and failed
 every time.
+
+The seeds of ``dv/tests/rand_long.list`` were run once, three at a time, on
+builds of this revision of the random test. The results are listed below.
+No seed failed, so no seed is listed as a known failure.
+
+====== ======= ============== ====== ======
+Build  Test    Seeds          Passed Failed
+====== ======= ============== ====== ======
+four   rand_4c 101 to 115     14     0
+sets64 rand_4c 101 to 115     15     0
+small  rand_2c 101 to 120     20     0
+large  rand_2c 101 to 115     15     0
+sets4k rand_2c 101 to 120     20     0
+tiny   rand_2c 101 to 120     20     0
+====== ======= ============== ====== ======
+
+Seed 113 of four had not finished when these results were taken.
