@@ -684,19 +684,17 @@ Each parameter test was also run once against a copy of the RTL with one
 deliberate fault (rows 50 to 55 of ``dv/mutants/mutants.tsv``), and failed
 every time.
 
-The seeds of ``dv/tests/rand_long.list`` were run once, three at a time, on
-builds of this revision of the random test. The results are listed below.
-No seed failed, so no seed is listed as a known failure.
+The seeds of ``dv/tests/rand_long.list`` were run once on builds of this
+revision of the random test. All 105 passed, as listed below, so no seed is
+listed as a known failure.
 
 ====== ======= ============== ====== ======
 Build  Test    Seeds          Passed Failed
 ====== ======= ============== ====== ======
-four   rand_4c 101 to 115     14     0
+four   rand_4c 101 to 115     15     0
 sets64 rand_4c 101 to 115     15     0
 small  rand_2c 101 to 120     20     0
 large  rand_2c 101 to 115     15     0
 sets4k rand_2c 101 to 120     20     0
 tiny   rand_2c 101 to 120     20     0
 ====== ======= ============== ====== ======
-
-Seed 113 of four had not finished when these results were taken.
