@@ -1,0 +1,64 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_coverage.sh : run the test lists on coverage builds and report
+# ============================================================================
+set -u
+build=${1:-build/cov}
+jobs_max=${2:-3}
+target=${COV_TARGET:-90}
+out=$build/run
+mkdir -p "$out/dat"
+rm -f "$out"/*.log "$out"/*.result "$out"/dat/*.dat
+
+# Jobs, read from the lists of make test
+lists="dv/tb/tests.list dv/ref/tests.list $(ls dv/tests/*.list 2>/dev/null | tr '\n' ' ')"
+jobs=$(sed -e 's/#.*//' $lists | awk 'NF >= 3 {
+  args = ""; name = $2
+  for (i = 3; i <= NF; i++) if ($i ~ /^\+/) { args = args " " $i; name = name $i }
+  for (i = 3; i <= NF; i++) if ($i !~ /^\+/) print $1, name, $i args }')
+
+run_one() {
+  local out=$1 build=$2 cfg=$3 name=$4 seed=$5
+  shift 5
+  local test=${name%%+*}
+  local log=$out/$cfg.$name.$seed.log
+  timeout 900 "$build/tb/$cfg/Vjl2_tb_top" +TEST="$test" +SEED="$seed" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$out/dat/$cfg.$name.$seed.dat" "$@" > "$log" 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ] && grep -q "^PASS $test\$" "$log"; then
+    echo "PASS" > "$out/$cfg.$name.$seed.result"
+  else
+    echo "FAIL" > "$out/$cfg.$name.$seed.result"
+  fi
+}
+export -f run_one
+echo "$jobs" | xargs -P "$jobs_max" -L 1 bash -c 'run_one "$@"' run_one "$out" "$build"
+
+# Runs without a data file make the figures meaningless
+runs=0
+passed=0
+missing=0
+while read -r cfg name seed args; do
+  [ -z "$cfg" ] && continue
+  runs=$((runs + 1))
+  [ "$(cat "$out/$cfg.$name.$seed.result" 2>/dev/null)" = PASS ] && passed=$((passed + 1))
+  if [ ! -s "$out/dat/$cfg.$name.$seed.dat" ]; then
+    echo "no coverage data: $cfg $name seed $seed ($out/$cfg.$name.$seed.log)"
+    missing=$((missing + 1))
+  fi
+done <<< "$jobs"
+echo "runs: $runs, passed: $passed, without data: $missing"
+if [ "$runs" -eq 0 ] || [ "$missing" -gt 0 ]; then
+  echo "coverage: FAILED, runs missing"
+  exit 1
+fi
+
+# Merge
+verilator_coverage --write "$build/merged.dat" "$out"/dat/*.dat || { echo "coverage: merge FAILED"; exit 1; }
+verilator_coverage --write-info "$build/merged.info" "$build/merged.dat" || { echo "coverage: info FAILED"; exit 1; }
+rm -rf "$build/annotate"
+verilator_coverage --annotate "$build/annotate" --annotate-min 1 "$build/merged.dat" > /dev/null 2>&1
+
+exec dv/coverage/report.py --info "$build/merged.info" --dat "$build/merged.dat" \
+  --target "$target" --detail "$build/report.txt"
