@@ -113,3 +113,4 @@ clean:
 	rm -rf $(BUILD)
 
 -include model/model.mk
+include dv/coverage.mk
