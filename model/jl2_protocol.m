@@ -13,6 +13,14 @@ const
   OPEN_LIMIT  : 1;
   DRAIN_CHECK : 0;
 
+  -- Steps that no other agent can observe. With SPLIT_ACKS 0 the CompAck
+  -- leaves in the grant step and the Writeback data in the WbAck step. With
+  -- STORE_AT_GRANT 0 a store miss is a PREFETCH_W and a store hit. With
+  -- FENCE_MODEL 0 no fence is issued.
+  SPLIT_ACKS     : 1;
+  STORE_AT_GRANT : 1;
+  FENCE_MODEL    : 1;
+
 -- ----------------------------------------------------------------------------
 -- Types
 -- ----------------------------------------------------------------------------
@@ -32,16 +40,9 @@ type
   VicPhase  : enum { VicIdle, VicEvict, VicWb, VicWbWait, VicWbData, VicClean };
   HomePhase : enum { HomeSnoop, HomeAck, HomeData };
 
-  -- request link, cache to home, ordered
   ReqMsg : record
     op     : ReqOp;
-    addr   : Addr;
     retain : boolean;
-  end;
-
-  ReqLink : record
-    count : 0..REQ_CREDITS;
-    slot  : array [0..REQ_CREDITS-1] of ReqMsg;
   end;
 
   -- SnpResp with its snoop data
@@ -68,11 +69,15 @@ type
     vvalue : Value;
 
     snoop  : SnpOp;
+
+    -- requests of this line in the link, oldest first
+    reqs   : 0..REQ_CREDITS;
+    link   : array [0..REQ_CREDITS-1] of ReqMsg;
   end;
 
   CacheNode : record
     line  : array [Addr] of Line;
-    req   : ReqLink;
+    sent  : 0..REQ_CREDITS;
     fence : boolean;
   end;
 
@@ -107,11 +112,6 @@ var
 -- ----------------------------------------------------------------------------
 -- Helpers
 -- ----------------------------------------------------------------------------
-function Valid(s : State) : boolean;
-begin
-  return s != I;
-end;
-
 function Dirty(s : State) : boolean;
 begin
   return s = O | s = M;
@@ -122,34 +122,12 @@ begin
   return s = E | s = M;
 end;
 
-function Owning(s : State) : boolean;
-begin
-  return s = E | s = O | s = M;
-end;
-
--- line state seen by coherence: a queued line counts as invalid
-function Held(c : Cache; a : Addr) : State;
-begin
-  if cache[c].line[a].queued then
-    return I;
-  end;
-  return cache[c].line[a].state;
-end;
-
 -- victim entry visible to snoops
 function VictimVisible(c : Cache; a : Addr) : boolean;
 var phase : VicPhase;
 begin
   phase := cache[c].line[a].victim;
   return phase = VicEvict | phase = VicWb | phase = VicWbWait | phase = VicWbData;
-end;
-
-function VictimHeld(c : Cache; a : Addr) : State;
-begin
-  if VictimVisible(c, a) then
-    return cache[c].line[a].vstate;
-  end;
-  return I;
 end;
 
 function QueuedCount(c : Cache) : 0..ADDR_COUNT;
@@ -181,7 +159,7 @@ end;
 
 function CanOpen() : boolean;
 begin
-  return OpenCount() < OPEN_LIMIT;
+  return OPEN_LIMIT >= CACHE_COUNT * ADDR_COUNT | OpenCount() < OPEN_LIMIT;
 end;
 
 -- the core may start an op on the line
@@ -417,6 +395,11 @@ begin
   home[a].got_data := false;
   undefine home[a].got_value;
   home[a].got_dirty := false;
+
+  if SPLIT_ACKS = 0 then
+    ClearMshr(r, a);
+    ClearHome(a);
+  end;
 end;
 
 procedure TryGrant(a : Addr);
@@ -424,55 +407,6 @@ begin
   if home[a].phase = HomeSnoop & SnoopsDone(a) then
     Grant(a);
   end;
-end;
-
-procedure StartTxn(c : Cache; m : ReqMsg);
-var a : Addr;
-begin
-  a := m.addr;
-  switch m.op
-  case EvictClean:
-    -- complete on arrival, ignored from a non-holder
-    home[a].sharers[c] := false;
-    if IsOwner(a, c) then
-      undefine home[a].owner;
-    end;
-
-  case Writeback:
-    home[a].busy := true;
-    home[a].kind := Writeback;
-    home[a].requester := c;
-    home[a].retain := m.retain;
-    home[a].phase := HomeData;
-    CacheWbAck(c, a);
-
-  case ReadShared:
-    assert !IsOwner(a, c) & !home[a].sharers[c] "ReadShared from a listed cache";
-    home[a].busy := true;
-    home[a].kind := ReadShared;
-    home[a].requester := c;
-    home[a].phase := HomeSnoop;
-    if !isundefined(home[a].owner) then
-      SendSnoop(home[a].owner, a, SnpShared);
-    end;
-    TryGrant(a);
-
-  case ReadUnique, Upgrade:
-    if m.op = ReadUnique then
-      assert !IsOwner(a, c) & !home[a].sharers[c] "ReadUnique from a listed cache";
-    end;
-    home[a].busy := true;
-    home[a].kind := m.op;
-    home[a].requester := c;
-    home[a].listed := IsOwner(a, c) | home[a].sharers[c];
-    home[a].phase := HomeSnoop;
-    for d : Cache do
-      if d != c & (IsOwner(a, d) | home[a].sharers[d]) then
-        SendSnoop(d, a, SnpInv);
-      end;
-    end;
-    TryGrant(a);
-  endswitch;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -546,6 +480,74 @@ begin
   ClearHome(a);
 end;
 
+procedure SendWbData(c : Cache; a : Addr);
+var s      : State;
+    v      : Value;
+    retain : boolean;
+begin
+  s := cache[c].line[a].vstate;
+  undefine v;
+  if s != I then
+    v := cache[c].line[a].vvalue;
+  end;
+  retain := cache[c].line[a].victim = VicClean;
+  ClearVictim(c, a);
+  HomeWbData(c, a, s, v, retain);
+end;
+
+-- ----------------------------------------------------------------------------
+-- Home: request start
+-- ----------------------------------------------------------------------------
+procedure StartTxn(c : Cache; a : Addr; m : ReqMsg);
+begin
+  switch m.op
+  case EvictClean:
+    -- complete on arrival, ignored from a non-holder
+    home[a].sharers[c] := false;
+    if IsOwner(a, c) then
+      undefine home[a].owner;
+    end;
+
+  case Writeback:
+    home[a].busy := true;
+    home[a].kind := Writeback;
+    home[a].requester := c;
+    home[a].retain := m.retain;
+    home[a].phase := HomeData;
+    CacheWbAck(c, a);
+    if SPLIT_ACKS = 0 then
+      SendWbData(c, a);
+    end;
+
+  case ReadShared:
+    assert !IsOwner(a, c) & !home[a].sharers[c] "ReadShared from a listed cache";
+    home[a].busy := true;
+    home[a].kind := ReadShared;
+    home[a].requester := c;
+    home[a].phase := HomeSnoop;
+    if !isundefined(home[a].owner) then
+      SendSnoop(home[a].owner, a, SnpShared);
+    end;
+    TryGrant(a);
+
+  case ReadUnique, Upgrade:
+    if m.op = ReadUnique then
+      assert !IsOwner(a, c) & !home[a].sharers[c] "ReadUnique from a listed cache";
+    end;
+    home[a].busy := true;
+    home[a].kind := m.op;
+    home[a].requester := c;
+    home[a].listed := IsOwner(a, c) | home[a].sharers[c];
+    home[a].phase := HomeSnoop;
+    for d : Cache do
+      if d != c & (IsOwner(a, d) | home[a].sharers[d]) then
+        SendSnoop(d, a, SnpInv);
+      end;
+    end;
+    TryGrant(a);
+  endswitch;
+end;
+
 -- ----------------------------------------------------------------------------
 -- Start state
 -- ----------------------------------------------------------------------------
@@ -557,9 +559,10 @@ begin
       ClearMshr(c, a);
       ClearVictim(c, a);
       undefine cache[c].line[a].snoop;
+      cache[c].line[a].reqs := 0;
+      undefine cache[c].line[a].link;
     end;
-    cache[c].req.count := 0;
-    undefine cache[c].req.slot;
+    cache[c].sent := 0;
     cache[c].fence := false;
   end;
   for a : Addr do
@@ -601,6 +604,7 @@ ruleset c : Cache; a : Addr do
   ruleset write : boolean do
     rule "upgrade"
       !drain & !cache[c].fence & CanOpen() & LineFree(c, a) & (ln.state = S | ln.state = O)
+      & (!write | STORE_AT_GRANT = 1)
     ==>
     begin
       ln.mshr := MshrPosted;
@@ -610,6 +614,7 @@ ruleset c : Cache; a : Addr do
 
     rule "write miss"
       !drain & !cache[c].fence & CanOpen() & LineFree(c, a) & ln.state = I
+      & (!write | STORE_AT_GRANT = 1)
     ==>
     begin
       ln.mshr := MshrPosted;
@@ -655,7 +660,7 @@ ruleset c : Cache do
   -- every earlier request has responded. A fence with an empty queue
   -- completes at once and is left out.
   rule "fence mark"
-    !drain & !cache[c].fence & QueuedCount(c) > 0
+    FENCE_MODEL = 1 & !drain & !cache[c].fence & QueuedCount(c) > 0
     & forall a : Addr do
         cache[c].line[a].mshr = MshrIdle | cache[c].line[a].mshr = MshrAck
       endforall
@@ -793,53 +798,49 @@ end;
 -- ----------------------------------------------------------------------------
 -- Cache: sends
 -- ----------------------------------------------------------------------------
--- Every send waits while the line has a queued invalidation.
+-- Every send waits while the line has a queued invalidation. The request
+-- link keeps its order per line only, because the home may pass requests for
+-- other lines.
+procedure SendRequest(c : Cache; a : Addr; op : ReqOp; retain : boolean);
+var n : 0..REQ_CREDITS;
+begin
+  assert cache[c].sent < REQ_CREDITS "request without credit";
+  n := cache[c].line[a].reqs;
+  cache[c].line[a].link[n].op := op;
+  cache[c].line[a].link[n].retain := retain;
+  cache[c].line[a].reqs := n + 1;
+  cache[c].sent := cache[c].sent + 1;
+end;
+
 ruleset c : Cache; a : Addr do
   alias ln : cache[c].line[a] do
 
   rule "send request"
-    ln.mshr = MshrPosted & cache[c].req.count < REQ_CREDITS & !ln.queued
+    ln.mshr = MshrPosted & cache[c].sent < REQ_CREDITS & !ln.queued
   ==>
-  var n : 0..REQ_CREDITS;
   begin
-    n := cache[c].req.count;
-    cache[c].req.slot[n].addr := a;
-    cache[c].req.slot[n].retain := false;
     switch ln.kind
-    case MissShared:  cache[c].req.slot[n].op := ReadShared;
-    case MissUnique:  cache[c].req.slot[n].op := ReadUnique;
-    case MissUpgrade: cache[c].req.slot[n].op := Upgrade;
-    case MissClean:
-      cache[c].req.slot[n].op := Writeback;
-      cache[c].req.slot[n].retain := true;
+    case MissShared:  SendRequest(c, a, ReadShared, false);
+    case MissUnique:  SendRequest(c, a, ReadUnique, false);
+    case MissUpgrade: SendRequest(c, a, Upgrade, false);
+    case MissClean:   SendRequest(c, a, Writeback, true);
     endswitch;
-    cache[c].req.count := n + 1;
     ln.mshr := MshrSent;
   end;
 
   rule "send EvictClean"
-    ln.victim = VicEvict & cache[c].req.count < REQ_CREDITS & !ln.queued
+    ln.victim = VicEvict & cache[c].sent < REQ_CREDITS & !ln.queued
   ==>
-  var n : 0..REQ_CREDITS;
   begin
-    n := cache[c].req.count;
-    cache[c].req.slot[n].op := EvictClean;
-    cache[c].req.slot[n].addr := a;
-    cache[c].req.slot[n].retain := false;
-    cache[c].req.count := n + 1;
+    SendRequest(c, a, EvictClean, false);
     ClearVictim(c, a);
   end;
 
   rule "send Writeback"
-    ln.victim = VicWb & cache[c].req.count < REQ_CREDITS & !ln.queued
+    ln.victim = VicWb & cache[c].sent < REQ_CREDITS & !ln.queued
   ==>
-  var n : 0..REQ_CREDITS;
   begin
-    n := cache[c].req.count;
-    cache[c].req.slot[n].op := Writeback;
-    cache[c].req.slot[n].addr := a;
-    cache[c].req.slot[n].retain := false;
-    cache[c].req.count := n + 1;
+    SendRequest(c, a, Writeback, false);
     ln.victim := VicWbWait;
   end;
 
@@ -854,18 +855,8 @@ ruleset c : Cache; a : Addr do
   rule "send writeback data"
     (ln.victim = VicWbData | ln.victim = VicClean) & !ln.queued
   ==>
-  var s      : State;
-      v      : Value;
-      retain : boolean;
   begin
-    s := ln.vstate;
-    undefine v;
-    if s != I then
-      v := ln.vvalue;
-    end;
-    retain := ln.victim = VicClean;
-    ClearVictim(c, a);
-    HomeWbData(c, a, s, v, retain);
+    SendWbData(c, a);
   end;
 
   endalias;
@@ -874,96 +865,107 @@ end;
 -- ----------------------------------------------------------------------------
 -- Home: request link
 -- ----------------------------------------------------------------------------
--- The home starts the oldest request of a line once the line is idle, and may
--- pass requests for other lines.
-ruleset c : Cache; i : 0..REQ_CREDITS-1 do
+-- The home starts the oldest request of a line once the line is idle.
+ruleset c : Cache; a : Addr do
   rule "home takes request"
-    i < cache[c].req.count
-    & !home[cache[c].req.slot[i].addr].busy
-    & forall j : 0..REQ_CREDITS-1 do
-        j >= i | cache[c].req.slot[j].addr != cache[c].req.slot[i].addr
-      endforall
+    cache[c].line[a].reqs > 0 & !home[a].busy
   ==>
   var m : ReqMsg;
   begin
-    m := cache[c].req.slot[i];
-    for j : 0..REQ_CREDITS-1 do
-      if j >= i & j < REQ_CREDITS - 1 then
-        cache[c].req.slot[j] := cache[c].req.slot[j + 1];
-      end;
+    m := cache[c].line[a].link[0];
+    for i : 0..REQ_CREDITS-2 do
+      cache[c].line[a].link[i] := cache[c].line[a].link[i + 1];
     end;
-    undefine cache[c].req.slot[REQ_CREDITS - 1];
-    cache[c].req.count := cache[c].req.count - 1;
-    StartTxn(c, m);
+    undefine cache[c].line[a].link[REQ_CREDITS - 1];
+    cache[c].line[a].reqs := cache[c].line[a].reqs - 1;
+    cache[c].sent := cache[c].sent - 1;
+    StartTxn(c, a, m);
   end;
-end;
-
--- ----------------------------------------------------------------------------
--- Dirty data accounting
--- ----------------------------------------------------------------------------
--- Places that answer for the dirty line. CLEAN data that is still held
--- counts only while its cache has no newer dirty copy.
-function DirtyHolders(a : Addr) : 0..16;
-var n : 0..16;
-    newer : boolean;
-begin
-  n := 0;
-  if home[a].got_dirty then
-    n := n + 1;
-  end;
-  for c : Cache do
-    newer := Dirty(Held(c, a)) | Dirty(VictimHeld(c, a));
-    if Dirty(Held(c, a)) then n := n + 1; end;
-    if Dirty(VictimHeld(c, a)) then n := n + 1; end;
-    if cache[c].line[a].victim = VicClean & Dirty(cache[c].line[a].vstate) & !newer then
-      n := n + 1;
-    end;
-  end;
-  return n;
 end;
 
 -- ----------------------------------------------------------------------------
 -- Properties
 -- ----------------------------------------------------------------------------
-invariant "single owner"
-  forall a : Addr do
-    forall c : Cache do
-      forall d : Cache do
-        c = d
-        | (!Owning(Held(c, a)) & !Owning(VictimHeld(c, a)))
-        | (!Owning(Held(d, a)) & !Owning(VictimHeld(d, a)))
-      endforall
-    endforall
-  endforall;
+-- The properties of one line are asserted in one pass over the caches, and
+-- a failure names its property. The invariant runs on every successor, so
+-- pairwise quantifiers here would dominate the run time.
+function LineCoherent(a : Addr) : boolean;
+var owners    : 0..CACHE_COUNT;
+    exclusive : 0..CACHE_COUNT;
+    shared    : 0..CACHE_COUNT;
+    both      : 0..CACHE_COUNT;
+    dirty     : 0..16;
+    current   : boolean;
+    tag       : State;
+    held      : State;
+begin
+  owners := 0;
+  exclusive := 0;
+  shared := 0;
+  both := 0;
+  dirty := 0;
+  current := true;
+  if home[a].got_dirty then
+    dirty := 1;
+  end;
 
-invariant "S never beside E or M"
-  forall a : Addr do
-    forall c : Cache do
-      forall d : Cache do
-        c = d
-        | !(Exclusive(Held(c, a)) | Exclusive(VictimHeld(c, a)))
-        | (Held(d, a) != S & VictimHeld(d, a) != S)
-      endforall
-    endforall
-  endforall;
+  for c : Cache do
+    alias ln : cache[c].line[a] do
+      -- a queued line counts as invalid
+      tag := I;
+      if !ln.queued then
+        tag := ln.state;
+      end;
+      held := I;
+      if ln.victim = VicEvict | ln.victim = VicWb | ln.victim = VicWbWait
+         | ln.victim = VicWbData then
+        held := ln.vstate;
+      end;
 
--- a queued line may still be read with its old data
-invariant "readable data is the last write"
-  forall a : Addr do
-    forall c : Cache do
-      (Valid(Held(c, a)) -> cache[c].line[a].value)
-      & (Valid(VictimHeld(c, a)) -> cache[c].line[a].vvalue)
-    endforall
-  endforall;
+      if tag = E | tag = O | tag = M | held = E | held = O | held = M then
+        owners := owners + 1;
+      end;
+      if tag = E | tag = M | held = E | held = M then
+        exclusive := exclusive + 1;
+        if tag = S | held = S then
+          both := both + 1;
+        end;
+      end;
+      if tag = S | held = S then
+        shared := shared + 1;
+      end;
 
-invariant "dirty data held once"
-  forall a : Addr do
-    DirtyHolders(a) <= 1
-  endforall;
+      if (tag != I & !ln.value) | (held != I & !ln.vvalue) then
+        current := false;
+      end;
 
-invariant "memory current when no one holds dirty data"
+      -- CLEAN data still held counts only while no newer dirty copy exists
+      if tag = O | tag = M then
+        dirty := dirty + 1;
+      end;
+      if held = O | held = M then
+        dirty := dirty + 1;
+      end;
+      if ln.victim = VicClean & tag != O & tag != M & held != O & held != M then
+        if ln.vstate = O | ln.vstate = M then
+          dirty := dirty + 1;
+        end;
+      end;
+    endalias;
+  end;
+
+  assert owners <= 1 "single owner";
+  assert exclusive * shared <= both "S never beside E or M";
+  -- a queued line may still be read with its old data
+  assert current "readable data is the last write";
+  assert dirty <= 1 "dirty data held once";
+  assert dirty != 0 | home[a].mem "memory current when no one holds dirty data";
+  return true;
+end;
+
+invariant "line coherent"
   forall a : Addr do
-    DirtyHolders(a) = 0 -> home[a].mem
+    LineCoherent(a)
   endforall;
 
 -- ----------------------------------------------------------------------------
@@ -979,7 +981,7 @@ begin
            & forall c : Cache do
                cache[c].line[a].mshr = MshrIdle & cache[c].line[a].victim = VicIdle
                & isundefined(cache[c].line[a].snoop) & !cache[c].line[a].queued
-               & !cache[c].fence & cache[c].req.count = 0
+               & !cache[c].fence & cache[c].sent = 0
              endforall
          endforall;
 end;
