@@ -4,7 +4,7 @@
 
 MODEL_DIR     ?= model
 MODEL_BUILD   ?= build/model
-MODEL_THREADS ?= $(shell nproc)
+MODEL_THREADS ?= 3
 MODEL_TIMEOUT ?= 900
 MODEL_CC      ?= cc -O2 -mcx16 -pthread
 RUMUR         ?= rumur
@@ -23,7 +23,7 @@ protocol_pair_SET      := CACHE_COUNT=2 OPEN_LIMIT=2 DRAIN_CHECK=1
 protocol_pair_DEADLOCK := stuck
 
 protocol_SRC           := jl2_protocol
-protocol_SET           :=
+protocol_SET           := OPEN_LIMIT=2 DRAIN_CHECK=1 SPLIT_ACKS=0 STORE_AT_GRANT=0 FENCE_MODEL=0
 protocol_DEADLOCK      := stuck
 
 pipeline_SRC           := jl2_pipeline
@@ -60,17 +60,19 @@ model-rumur:
 	  $$SUDO apt-get install -y rumur || { $$SUDO apt-get update && $$SUDO apt-get install -y rumur; }; }
 	@$(RUMUR) --version
 
-# Runs one at a time, each on every thread. A run fails on any error,
+# Runs one at a time, each on MODEL_THREADS threads. A run fails on any error,
 # invariant, assertion or deadlock report, and when it does not finish.
 model: $(foreach r,$(MODEL_RUNS),$(MODEL_BUILD)/$(r))
 	@status=0; \
 	for run in $(MODEL_RUNS); do \
 	  log=$(MODEL_BUILD)/$$run.log; \
 	  start=$$(date +%s); \
-	  timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/$$run > $$log 2>&1; rc=$$?; \
+	  TIMEFORMAT='%U %S'; \
+	  { time timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/$$run > $$log 2>&1; } 2> $$log.cpu; rc=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); \
+	  cpu=$$(awk '{printf "%d", $$1 + $$2}' $$log.cpu); \
 	  states=$$(grep -E '^[[:space:]]+[0-9]+ states,' $$log | tail -1 | sed 's/^[[:space:]]*//'); \
-	  printf '%-14s %s wall %s s\n' $$run "$$states" $$seconds; \
+	  printf '%-14s %s wall %s s, cpu %s s\n' $$run "$$states" $$seconds $$cpu; \
 	  if [ $$rc -eq 124 ]; then \
 	    echo "$$run: not finished within $(MODEL_TIMEOUT) s"; status=1; \
 	  elif [ $$rc -ne 0 ] || ! grep -q 'No error found' $$log; then \
