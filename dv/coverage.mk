@@ -2,11 +2,12 @@
 # coverage.mk : RTL line, branch and functional coverage
 # ============================================================================
 
-COV_BUILD  ?= $(BUILD)/cov
-COV_JOBS   ?= 3
-COV_TARGET ?= 90
-COV_SRCS   := $(wildcard dv/coverage/*.sv)
-COV_BINS   := $(foreach c,$(TB_CONFIGS),$(COV_BUILD)/tb/$(c)/Vjl2_tb_top)
+COV_BUILD   ?= $(BUILD)/cov
+COV_JOBS    ?= 3
+COV_TARGET  ?= 90
+COV_CONFIGS ?=
+COV_SRCS    := $(wildcard dv/coverage/*.sv)
+COV_BINS    := $(foreach c,$(or $(COV_CONFIGS),$(TB_CONFIGS)),$(COV_BUILD)/tb/$(c)/Vjl2_tb_top)
 
 # ----------------------------------------------------------------------------
 # Builds
@@ -30,7 +31,9 @@ $(COV_BUILD)/tb/%/Vjl2_tb_top: $(TB_DEPS) $(COV_SRCS)
 cov-build: $(COV_BINS)
 
 # Runs the lists of make test on the coverage builds, merges the data and
-# fails below COV_TARGET percent of RTL lines or branches.
+# fails below COV_TARGET percent of RTL lines or branches. COV_CONFIGS
+# limits the runs to the named builds.
 coverage:
 	@$(MAKE) --no-print-directory -j$(COV_JOBS) cov-build
-	@COV_TARGET=$(COV_TARGET) dv/coverage/run_coverage.sh $(COV_BUILD) $(COV_JOBS)
+	@COV_TARGET=$(COV_TARGET) COV_CONFIGS="$(COV_CONFIGS)" \
+	  dv/coverage/run_coverage.sh $(COV_BUILD) $(COV_JOBS)

@@ -18,45 +18,26 @@ def fail(message):
 
 
 # ----------------------------------------------------------------------------
-# Line and branch figures from the lcov file
+# Points of the coverage data file
 # ----------------------------------------------------------------------------
-def read_info(path):
+# Line and branch points name the lines of their block or arm (S), and
+# branch points also their column (n) and arm (o). Instances and builds of
+# one module share the same keys, and a key counts as covered when any of
+# them ran it.
+def line_numbers(fields):
+    span = fields.get('S', fields.get('l', ''))
+    numbers = []
+    for part in span.split(','):
+        if not part:
+            continue
+        first, _, last = part.partition('-')
+        numbers.extend(range(int(first), int(last or first) + 1))
+    return numbers
+
+
+def read_points(path):
     lines = defaultdict(dict)
     branches = defaultdict(dict)
-    source = None
-    try:
-        text = open(path).read().splitlines()
-    except OSError as error:
-        fail(f'cannot read {path}: {error}')
-    for number, row in enumerate(text, 1):
-        if row.startswith('SF:'):
-            source = row[3:]
-        elif row == 'end_of_record':
-            source = None
-        elif row.startswith('DA:'):
-            fields = row[3:].split(',')
-            if source is None or len(fields) < 2:
-                fail(f'{path}:{number}: unparsed line "{row}"')
-            line, count = int(fields[0]), int(fields[1])
-            lines[source][line] = max(lines[source].get(line, 0), count)
-        elif row.startswith('BRDA:'):
-            fields = row[5:].split(',')
-            if source is None or len(fields) != 4:
-                fail(f'{path}:{number}: unparsed line "{row}"')
-            count = 0 if fields[3] == '-' else int(fields[3])
-            key = (int(fields[0]), fields[1], fields[2])
-            branches[source][key] = max(branches[source].get(key, 0), count)
-        elif row.startswith(('TN:', 'FN', 'LF:', 'LH:', 'BRF:', 'BRH:')) or not row:
-            continue
-        else:
-            fail(f'{path}:{number}: unparsed line "{row}"')
-    return lines, branches
-
-
-# ----------------------------------------------------------------------------
-# Cover points from the coverage data file
-# ----------------------------------------------------------------------------
-def read_points(path):
     points = {}
     try:
         text = open(path, errors='replace').read().splitlines()
@@ -68,18 +49,27 @@ def read_points(path):
         match = re.match(r"C '(.*)' (\d+)$", row)
         if not match:
             fail(f'{path}:{number}: unparsed point')
+        count = int(match.group(2))
         fields = {}
         for field in match.group(1).split('\x01'):
             if '\x02' in field:
                 name, value = field.split('\x02', 1)
                 fields[name] = value
-        if fields.get('t') != 'covergroup':
-            continue
-        name = fields.get('h')
-        if not name:
-            fail(f'{path}:{number}: cover point without a name')
-        points[name] = points.get(name, 0) + int(match.group(2))
-    return points
+        kind = fields.get('t')
+        try:
+            if kind in ('line', 'branch'):
+                source = fields['f']
+                for line in line_numbers(fields):
+                    lines[source][line] = max(lines[source].get(line, 0), count)
+            if kind == 'branch':
+                key = (int(fields['l']), fields['n'], fields['o'])
+                branches[source][key] = max(branches[source].get(key, 0), count)
+            elif kind == 'covergroup':
+                name = fields['h']
+                points[name] = points.get(name, 0) + count
+        except (KeyError, ValueError):
+            fail(f'{path}:{number}: unparsed point')
+    return lines, branches, points
 
 
 def percent(hit, total):
@@ -88,14 +78,12 @@ def percent(hit, total):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument('--info', required=True)
     parser.add_argument('--dat', required=True)
     parser.add_argument('--target', type=float, default=90.0)
     parser.add_argument('--detail', required=True)
     args = parser.parse_args()
 
-    lines, branches = read_info(args.info)
-    points = read_points(args.dat)
+    lines, branches, points = read_points(args.dat)
 
     files = sorted(f for f in set(lines) | set(branches) if RTL_FILE.search(f))
     if not files:
@@ -130,7 +118,7 @@ def main():
         if missed:
             detail.append(f'{name} lines not run: {" ".join(map(str, missed))}')
         if missed_branches:
-            text = ' '.join(f'{n}:{b}' for n, _, b in missed_branches)
+            text = ' '.join(f'{line}:{arm}' for line, _, arm in missed_branches)
             detail.append(f'{name} branches not taken: {text}')
 
     # cover points

@@ -10,12 +10,20 @@ out=$build/run
 mkdir -p "$out/dat"
 rm -f "$out"/*.log "$out"/*.result "$out"/dat/*.dat
 
-# Jobs, read from the lists of make test
-lists="dv/tb/tests.list dv/ref/tests.list $(ls dv/tests/*.list 2>/dev/null | tr '\n' ' ')"
+# Jobs, read from the lists of make test. Regression lists (*_long.list)
+# are not part of make test.
+lists="dv/tb/tests.list dv/ref/tests.list $(ls dv/tests/*.list 2>/dev/null | grep -v '_long\.list$' | tr '\n' ' ')"
 jobs=$(sed -e 's/#.*//' $lists | awk 'NF >= 3 {
   args = ""; name = $2
   for (i = 3; i <= NF; i++) if ($i ~ /^\+/) { args = args " " $i; name = name $i }
   for (i = 3; i <= NF; i++) if ($i !~ /^\+/) print $1, name, $i args }')
+
+# COV_CONFIGS limits the runs to some builds, and the report names them
+if [ -n "${COV_CONFIGS:-}" ]; then
+  jobs=$(echo "$jobs" | awk -v keep=" $COV_CONFIGS " 'index(keep, " " $1 " ")')
+fi
+configs=$(echo "$jobs" | awk 'NF {print $1}' | sort -u | tr '\n' ' ')
+echo "configurations: $configs"
 
 run_one() {
   local out=$1 build=$2 cfg=$3 name=$4 seed=$5
@@ -56,9 +64,8 @@ fi
 
 # Merge
 verilator_coverage --write "$build/merged.dat" "$out"/dat/*.dat || { echo "coverage: merge FAILED"; exit 1; }
-verilator_coverage --write-info "$build/merged.info" "$build/merged.dat" || { echo "coverage: info FAILED"; exit 1; }
 rm -rf "$build/annotate"
 verilator_coverage --annotate "$build/annotate" --annotate-min 1 "$build/merged.dat" > /dev/null 2>&1
 
-exec dv/coverage/report.py --info "$build/merged.info" --dat "$build/merged.dat" \
+exec dv/coverage/report.py --dat "$build/merged.dat" \
   --target "$target" --detail "$build/report.txt"
