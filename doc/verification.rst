@@ -133,22 +133,27 @@ The coherence protocol and the request pipeline are checked by two Murphi
 models in ``model/``. ``make model`` (from ``model/model.mk``) installs the
 rumur package when it is missing, generates C for each run into
 ``build/model/``, compiles it with ``cc -O2 -mcx16 -pthread`` and runs the
-verifiers. A run fails when the verifier reports a broken invariant, an
-assertion, an error or a deadlock, or when it has not finished after
-MODEL_TIMEOUT seconds (900 by default).
+verifiers one after the other on three threads (MODEL_THREADS). A run fails
+when the verifier reports a broken invariant, an assertion, an error or a
+deadlock, or when it has not finished after MODEL_TIMEOUT seconds (900 by
+default). Each run prints its states, its wall time and its CPU time.
 
 The protocol model (``model/jl2_protocol.m``) holds up to three caches, two
 line addresses and the home with its directory. Every cache line carries its
 MOESI state, a queued invalidation with its fence mark, one MSHR, one victim
-entry and an inbound snoop. The request link of each cache is ordered and
-holds two messages. The home serves the oldest request of a line once the
-line has no open transaction, and requests for other lines may pass it. The
+entry and an inbound snoop. The request link of each cache holds two
+messages and keeps them in order per line. The home serves the oldest
+request of a line once the line has no open transaction, and requests for
+other lines may pass it, so their order across lines is not stored. The
 response and data links are drained on arrival, and snoops meet the cache in
 any later state. The model follows the requirements on the home of the
 interface specification (section 6.5), and a message that a state does not
 expect stops the run. Data is one flag per copy, set while the copy holds
-the last write, so two values catch any stale read. The properties are
-listed below.
+the last write, so two values catch any stale read. Caches and lines are
+scalarsets, so rumur reduces states that differ only by a renaming of
+caches or lines. The properties of one line are asserted in one pass over
+the caches and a failure names its property. The properties are listed
+below.
 
 ================== ==========================================================
 Property           Statement
@@ -194,40 +199,57 @@ Progress           Once the core and the home stop sending work, some
                    cycles
 ================== ==========================================================
 
-The four runs of ``make model`` are listed below with the states explored
-and the verifier run times of two runs of ``make model`` on a shared 8-core
-host, which are upper bounds. Generating and compiling the verifiers takes
-about two minutes more. Every run uses an invalidation queue of one entry,
-and the protocol runs two request credits, so both the early acknowledge
-and the apply of a snoop op on a full queue occur. Every run passed.
+Three constants of the protocol model merge steps that no other agent can
+observe, and the full-size run sets them. With SPLIT_ACKS 0 the CompAck is
+sent in the step of its grant and the Writeback data in the step of its
+WbAck. The home holds the line until then and sends no snoop for it, so
+only the requester could act in between, and its line is not free until
+the CompAck. With STORE_AT_GRANT 0 a store miss is modelled as a
+PREFETCH_W followed by a store hit, which may come at once. With FENCE_MODEL
+0 no FENCE is issued. A fence only holds back core ops and applies queued
+entries, which are applied at any time anyway, so it removes behaviour and
+adds none. The smaller runs keep all three steps.
 
-============= ======== ====================== ================ ========= ============
-Run           Model    Size                   Checks           States    Time
-============= ======== ====================== ================ ========= ============
-protocol_line protocol 3 caches, 1 line, 3    all properties,  72,964    3 to 6 s
-                       open at once           deadlock
-protocol_pair protocol 2 caches, 2 lines, 2   all properties,  396,539   20 to 36 s
-                       open at once           deadlock
-protocol      protocol 3 caches, 2 lines, 1   all properties   627,830   65 to 93 s
-                       open at once           except deadlock
-pipeline      pipeline 1 set of 1 way, 2      all properties   2,941,384 179 to 266 s
-                       lines, 1 MSHR, 1
-                       victim, 2 replay
-                       slots, 1 queue entry
-============= ======== ====================== ================ ========= ============
+The four runs of ``make model`` are listed below. Every run uses an
+invalidation queue of one entry and two request credits, so both the early
+acknowledge and the apply of a snoop op on a full queue occur, and two
+requests for one line (an EvictClean and the next miss) can meet in a link.
+Every run checks every property of its model, including the deadlock
+check. The states and times are those of the runs listed in section 10.1.
 
-With the deadlock check the run of three caches and two lines has
-1,253,667 states and took 565 s on the loaded host, so that check was
-cut from it.
+============= ======== ================================ ========= ==========
+Run           Model    Size                             States    Time
+============= ======== ================================ ========= ==========
+protocol_line protocol 3 caches, 1 line, 3 open at once 72,964    12 s
+protocol_pair protocol 2 caches, 2 lines, 2 open at     324,993   43 s
+                       once
+protocol      protocol 3 caches, 2 lines, 2 open at     4,418,602 465 s
+                       once, merged steps, no FENCE
+pipeline      pipeline 1 set of 1 way, 2 lines, 1 MSHR, 2,941,384 179 to
+                       1 victim, 2 replay slots, 1                266 s
+                       queue entry
+============= ======== ================================ ========= ==========
+
+The run of three caches and two lines allows two misses, victims or CLEANs
+open at once over all caches and lines, out of six possible. Without that
+limit the run did not finish. With merged steps it had explored 2.0 million
+states after 707 s, and with the per-line request order and exhaustive
+symmetry reduction 0.4 million after 299 s, in both cases with the queue of
+unexplored states still growing. Two open at once is therefore the largest
+limit that passes, and a limit of three was not run. The run takes 465 s on
+the shared host (load average near 30 on 8 cores), which is more than the
+five-minute budget of a model run. It was kept because it is the only run
+that puts three caches on two lines with transactions in flight at once.
 
 The protocol model leaves out data values beyond one freshness flag per
 copy, beats, LR/SC and the LR hold of CompAck, AMO (covered by the store
 path), ERROR responses, the delay of the response and data links, and the
-credits of the inbound links, which never run out at two lines. Three
-misses open at once with two lines, and the deadlock check at three caches
-with two lines, were cut to keep each run under five minutes. They are
-covered in part by protocol_line (three caches racing on one line) and
-protocol_pair (two lines sharing links, queue and fence).
+credits of the inbound links, which never run out at two lines. The run of
+three caches and two lines also leaves out three or more transactions open
+at once, FENCE, the store performed with the grant, and the separate
+CompAck and Writeback data steps. Three transactions on one line are
+covered by protocol_line, and the fence and the separate steps by
+protocol_line and protocol_pair.
 
 The pipeline model leaves out P4 and P5, data, the data write buffer, byte
 merge, AMO and LR, the core interface queue, response backpressure and
@@ -505,9 +527,7 @@ formal properties are not yet written.
 ==============
 
 The cover points below exist as ``cover property`` statements in the bound
-checkers. Coverage is not yet collected, and the cover points of the
-protocol cases (each row of the snoop lookup, each case of requests that
-meet, each error type, each reset case) are not yet written.
+checkers and run with every test.
 
 ================== ================== ======================================================
 Cover point        Checker            Event
@@ -522,6 +542,35 @@ c_install_write    jl2_req_pipe_chk   An install writes the banks
 c_irq              jl2_regs_chk       irq is raised
 ================== ================== ======================================================
 
+The covergroups below are bound modules in ``dv/coverage/`` and are compiled
+only into the coverage builds of ``make coverage``. They are sampled on the
+clock and read back from the coverage data file, because ``get_coverage()``
+returns 0 in Verilator. The crosses are plain crosses of all bins.
+
+================ ============== ===========================================================
+Covergroup       Bound to       Bins
+================ ============== ===========================================================
+cg_pipe_op       jl2_req_pipe   Every op at P2 (LOAD, STORE, AMO, LR, SC, PREFETCH_W, CLEAN,
+                                INVAL, SnpShared, SnpInv, queue apply) crossed with the
+                                line state found (I, S, E, O, M)
+cg_snoop_lookup  jl2_snoop      Where the lookup found the line (nowhere, queued, tags in S,
+                                E, O or M, victim buffer in S, E, O or M) crossed with the
+                                snoop kind, and the action (answer, early acknowledge, pipe
+                                op, victim buffer, retry)
+cg_occupancy     jl2_regs       MSHRs and victim buffer empty and full
+cg_error         jl2_regs       Each of the six protocol error types, from any source
+cg_inv_queue     jl2_inv_queue  Queue full, fence mark pending, and both at once (builds
+                                with IQ_DEPTH above 0)
+cg_replay_q      jl2_replay_q   No free replay slot
+cg_home_response jl2_top        UpgradeGrant in E, UpgradeGrant in M, WbAck
+cg_home_data     jl2_top        Grant data in S, E and M, beats 0 and 1
+cg_home_snoop    jl2_top        SnpShared and SnpInv
+================ ============== ===========================================================
+
+Some cross bins cannot occur by design. A SnpShared that finds S is
+answered at the lookup and never becomes a pipe op, and a queue entry is
+dropped when its line is granted again, so an apply never finds E, O or M.
+
 9 Running
 =========
 
@@ -529,25 +578,32 @@ The make targets are listed below. The CI script (``.ci/run``) runs ``make
 lint``, ``make test`` and ``make elab`` from a clean clone, and the Murphi
 models run outside CI.
 
-============== ==============================================================
-Target         Runs
-============== ==============================================================
-``make lint``  Verilator ``--lint-only -Wall`` and slang on the builds
-               default, small, large, layout and formal
-``make test``  Builds all testbench configurations with Verilator
-               (assertions on, random initial values) and runs each entry of the test lists with its seeds. Known failures are listed in
-               ``dv/tests/known_failures.txt``
-``make elab``  Yosys reads the default and formal builds and fails on any
-               latch, combinational loop, undriven or multiply driven net
-``make model`` The four Murphi runs of section 5 with rumur, outside CI
-============== ==============================================================
+================== ============================================================
+Target             Runs
+================== ============================================================
+``make lint``      Verilator ``--lint-only -Wall`` and slang on the builds
+                   default, small, large, layout and formal
+``make test``      Builds all testbench configurations with Verilator
+                   (assertions on, random initial values) and runs each entry
+                   of the test lists with its seeds. Known failures are listed
+                   in ``dv/tests/known_failures.txt``
+``make elab``      Yosys reads the default and formal builds and fails on any
+                   latch, combinational loop, undriven or multiply driven net
+``make model``     The four Murphi runs of section 5 with rumur, outside CI
+``make coverage``  The test lists of ``make test`` on coverage builds (line,
+                   branch and covergroup points), outside CI. It prints the RTL
+                   line and branch figures and the cover points hit and missed,
+                   writes the details to ``build/cov/report.txt``, and fails
+                   below 90% of RTL lines or branches or when a run leaves no
+                   data. COV_JOBS (3) bounds the parallel jobs and COV_CONFIGS
+                   limits the runs to the named builds
+================== ============================================================
 
 10 Results
 ==========
 
 The performance tests below were run from the testbench that ``make test``
-builds (build one, seed 1), and printed these figures. ``make model`` passed
-all four runs, with the states and times of section 5. No complete run of
+builds (build one, seed 1), and printed these figures. No complete run of
 ``make test``, ``make lint`` or ``make elab`` is recorded here yet.
 
 ================= ========================================= =================
@@ -559,3 +615,107 @@ hit_rate          1.000 access per cycle for loads, full    1 per cycle
 miss_bw           11.25 bytes per cycle                     11 at least
 snoop_bound       9 cycles at most over 96 snoops           20 at most
 ================= ========================================= =================
+
+10.1 Murphi models
+------------------
+
+Every protocol run of section 5 passed with no error and no deadlock. The
+runs below give the states and times of that table. They used the model
+file and constants of ``make model``, and wall times were taken on the
+shared 8-core host at load averages between 25 and 45, so they are upper
+bounds. A complete ``make model`` run was started but had not finished when
+these figures were written, because compiling each verifier took 10 to 25
+minutes on the loaded host.
+
+============= ========================================= ========= ========
+Run           How it was run                            States    Wall
+============= ========================================= ========= ========
+protocol_line ``build/model/protocol_line`` as built by 72,964    12 s
+              ``make model`` (3 threads, CPU 3.4 s)
+protocol_pair ``build/model/protocol_pair`` as built by 324,993    43 s
+              ``make model`` (3 threads, CPU 20.6 s)
+protocol      Same constants and flags as ``make        4,418,602 465 s
+              model``, 3 threads, 284 MB
+pipeline      ``make model`` before this change, 8      2,941,384 179 to
+              threads                                             266 s
+============= ========================================= ========= ========
+
+Keeping the request order per line only, and the one-pass property check,
+took protocol_pair from 396,539 states to 324,993 and halved its run time.
+The merged steps of the full-size run take the same two-cache run from
+396,539 states to 126,990.
+
+10.2 Coverage
+-------------
+
+``make coverage`` was run with ``COV_CONFIGS="one small"`` on the test lists
+as they stood before ``dv/tests/maint.list``, ``param.list`` and the fence
+tests were added, because the
+coverage builds of the multi-cache configurations had not finished
+compiling on the loaded host (one of them was stopped once by the
+out-of-memory killer). The figures below therefore cover the 80 runs of the
+test lists on the builds one and small, all of which passed. They do not
+cover the system tests, the review tests on two and four caches, or the
+later lists. The RTL was the same as it is now.
+
+============== ===================== ======== =========
+Measure        Covered               Figure   Target
+============== ===================== ======== =========
+RTL lines      2,097 of 2,189        95.8%    90%
+RTL branches   755 of 820            92.1%    90%
+Cover points   91 of 132 bins hit
+============== ===================== ======== =========
+
+The RTL lines and branches not reached are grouped below with the reason
+or the tests that exercise them by their description in section 7. Those
+tests were not in the run, so their effect on the figures is not measured.
+
+======================== ===================================================
+Area                     Reason or test that would reach it
+======================== ===================================================
+Core ops that meet a     Two or more caches are needed. The review and
+miss on their line       system tests on two and four caches (rand_4c,
+(``jl2_req_decide``: a   rand_2c, sys_store_merge_rs, sys_three_targets)
+target rejoining after   reach them and were not in the run.
+an install, a merge into
+an MSHR that ended in
+error, a retiring MSHR)
+PREFETCH_W and CLEAN on  A shared line needs a second cache
+shared lines, CLEAN of   (sys_upgrade_race, sys_clean_cross_shared).
+an O line, LR installs
+Snoop races              A snoop op that finds no line (redo), a snoop
+(``jl2_snoop`` retry and lookup retried while its S line moves to the
+redo, victim buffer      victim buffer, and SnpInv on E and S victims
+snoops of S and E        need the tiny build (model_iq_victim_race,
+lines)                   rand_2c).
+MSHR and victim buffer   Error answers of a merged target
+error paths              (``jl2_mshr_entry``, ``jl2_mshr``) and victim
+                         buffer data timing against a late WbAck need the
+                         error injection tests of the later lists.
+Inbound error types      IN_OVF and BAD_STATE are injected by err_ovf and
+(``jl2_fabric_if``)      err_mshr_targets of ``dv/tests/maint.list``. No
+                         test injects UPG_LOST. A new test that sends an
+                         UpgradeGrant for a line already taken by a SnpInv
+                         would reach it.
+Invalidation queue       The fence mark path needs a queued entry on a
+marking                  multi-cache build (fence_mp on two).
+======================== ===================================================
+
+The cover points missed in this run are listed below. The by-design bins
+of section 8 are among them.
+
+===================================== =====================================
+Cover points                          Reason
+===================================== =====================================
+cg_pipe_op snp_shared x S, apply x    Cannot occur by design (section 8)
+E, O, M
+cg_pipe_op snp_* x I, LR, SC, AMO,    Need a second cache to share the line
+PREFETCH_W, CLEAN and INVAL on S or O or race a snoop with the op
+lines
+cg_snoop_lookup queued, victim S and  Need the multi-cache builds
+E, retry
+cg_home_data S and M                  A single cache is never granted S or
+                                      M by the home
+cg_inv_queue marked                   Needs fence_mp on two caches
+cg_error in_ovf, bad_state, upg_lost  See the inbound error types above
+===================================== =====================================
