@@ -640,10 +640,10 @@ pipeline      ``make model`` before this change, 8      2,941,384 179 to
               threads                                             266 s
 ============= ========================================= ========= ========
 
-Keeping the request order per line only, and the one-pass property check,
-took protocol_pair from 396,539 states to 324,993 and halved its run time.
-The merged steps of the full-size run take the same two-cache run from
-396,539 states to 126,990.
+Keeping the request order per line only took protocol_pair from 396,539
+states to 324,993, and the one-pass property check halved the time per
+state. The merged steps of the full-size run take the same two-cache run
+from 396,539 states to 126,990.
 
 10.2 Coverage
 -------------
