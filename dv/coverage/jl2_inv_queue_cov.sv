@@ -27,8 +27,4 @@ module jl2_inv_queue_cov #(
 
 endmodule
 
-bind jl2_inv_queue jl2_inv_queue_cov #(
-    .IQ_DEPTH(IQ_DEPTH)
-) u_inv_queue_cov (
-    .*
-);
+bind jl2_inv_queue jl2_inv_queue_cov #(.IQ_DEPTH(IQ_DEPTH)) u_inv_queue_cov (.*);

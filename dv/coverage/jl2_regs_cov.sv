@@ -24,14 +24,8 @@ module jl2_regs_cov #(
   // Occupancy ends
   // --------------------------------------------------------------------------
   covergroup cg_occupancy;
-    cp_mshr: coverpoint mshr_busy {
-      bins empty = {0};
-      bins full = {MSHRS};
-    }
-    cp_victim: coverpoint victim_busy {
-      bins empty = {0};
-      bins full = {VICTIMS};
-    }
+    cp_mshr: coverpoint mshr_busy {bins empty = {0}; bins full = {MSHRS};}
+    cp_victim: coverpoint victim_busy {bins empty = {0}; bins full = {VICTIMS};}
   endgroup
 
   cg_occupancy occupancy_cg = new;
@@ -82,6 +76,4 @@ endmodule
 bind jl2_regs jl2_regs_cov #(
     .MSHRS  (MSHRS),
     .VICTIMS(VICTIMS)
-) u_regs_cov (
-    .*
-);
+) u_regs_cov (.*);

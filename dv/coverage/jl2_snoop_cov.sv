@@ -83,10 +83,7 @@ module jl2_snoop_cov (
       bins vb_o = {FOUND_VB_O};
       bins vb_m = {FOUND_VB_M};
     }
-    cp_kind: coverpoint snoop_kind {
-      bins shared = {`JL2_SNP_SHARED};
-      bins inv = {`JL2_SNP_INV};
-    }
+    cp_kind: coverpoint snoop_kind {bins shared = {`JL2_SNP_SHARED}; bins inv = {`JL2_SNP_INV};}
     cp_action: coverpoint action {
       bins answer = {ACT_ANSWER};
       bins early_ack = {ACT_EARLY_ACK};

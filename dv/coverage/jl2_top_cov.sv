@@ -54,21 +54,13 @@ module jl2_top_cov (
 
   covergroup cg_home_data;
     cp_kind: coverpoint data {
-      bins data_s = {HOME_DATA_S};
-      bins data_e = {HOME_DATA_E};
-      bins data_m = {HOME_DATA_M};
+      bins data_s = {HOME_DATA_S}; bins data_e = {HOME_DATA_E}; bins data_m = {HOME_DATA_M};
     }
-    cp_beat: coverpoint s_dat_beat {
-      bins beat0 = {1'b0};
-      bins beat1 = {1'b1};
-    }
+    cp_beat: coverpoint s_dat_beat {bins beat0 = {1'b0}; bins beat1 = {1'b1};}
   endgroup
 
   covergroup cg_home_snoop;
-    cp_kind: coverpoint s_snp_op {
-      bins shared = {`JL2_SNP_SHARED};
-      bins inv = {`JL2_SNP_INV};
-    }
+    cp_kind: coverpoint s_snp_op {bins shared = {`JL2_SNP_SHARED}; bins inv = {`JL2_SNP_INV};}
   endgroup
 
   cg_home_response home_response_cg = new;
