@@ -220,13 +220,13 @@ check. The states and times are those of the runs listed in section 10.1.
 ============= ======== ================================ ========= ==========
 Run           Model    Size                             States    Time
 ============= ======== ================================ ========= ==========
-protocol_line protocol 3 caches, 1 line, 3 open at once 72,964    12 s
-protocol_pair protocol 2 caches, 2 lines, 2 open at     324,993   43 s
+protocol_line protocol 3 caches, 1 line, 3 open at once 72,964    5 s
+protocol_pair protocol 2 caches, 2 lines, 2 open at     324,993   30 s
                        once
-protocol      protocol 3 caches, 2 lines, 2 open at     4,418,602 465 s
+protocol      protocol 3 caches, 2 lines, 2 open at     4,418,602 680 s
                        once, merged steps, no FENCE
-pipeline      pipeline 1 set of 1 way, 2 lines, 1 MSHR, 2,941,384 179 to
-                       1 victim, 2 replay slots, 1                266 s
+pipeline      pipeline 1 set of 1 way, 2 lines, 1 MSHR, 2,941,384 675 s
+                       1 victim, 2 replay slots, 1
                        queue entry
 ============= ======== ================================ ========= ==========
 
@@ -236,10 +236,13 @@ limit the run did not finish. With merged steps it had explored 2.0 million
 states after 707 s, and with the per-line request order and exhaustive
 symmetry reduction 0.4 million after 299 s, in both cases with the queue of
 unexplored states still growing. Two open at once is therefore the largest
-limit that passes, and a limit of three was not run. The run takes 465 s on
-the shared host (load average near 30 on 8 cores), which is more than the
-five-minute budget of a model run. It was kept because it is the only run
-that puts three caches on two lines with transactions in flight at once.
+limit that passes, and a limit of three was not run. The run took 680 s on
+the shared host (load average above 30 on 8 cores), which is more than the
+five-minute budget of a model run. It used 520 s of CPU time, so three free
+cores finish it in about three minutes. It was kept because it is the only
+run that puts three caches on two lines with transactions in flight at
+once. The pipeline run, unchanged, also took 675 s on three threads at that
+load, against 179 to 266 s on eight threads before.
 
 The protocol model leaves out data values beyond one freshness flag per
 copy, beats, LR/SC and the LR hold of CompAck, AMO (covered by the store
@@ -619,26 +622,19 @@ snoop_bound       9 cycles at most over 96 snoops           20 at most
 10.1 Murphi models
 ------------------
 
-Every protocol run of section 5 passed with no error and no deadlock. The
-runs below give the states and times of that table. They used the model
-file and constants of ``make model``, and wall times were taken on the
-shared 8-core host at load averages between 25 and 45, so they are upper
-bounds. A complete ``make model`` run was started but had not finished when
-these figures were written, because compiling each verifier took 10 to 25
-minutes on the loaded host.
+``make model`` passed every run with no error and no deadlock, with the
+states and times below. Wall times were taken on the shared 8-core host at
+load averages above 30, so they are upper bounds. Generating and compiling
+the four verifiers took 42 minutes more on that host.
 
-============= ========================================= ========= ========
-Run           How it was run                            States    Wall
-============= ========================================= ========= ========
-protocol_line ``build/model/protocol_line`` as built by 72,964    12 s
-              ``make model`` (3 threads, CPU 3.4 s)
-protocol_pair ``build/model/protocol_pair`` as built by 324,993    43 s
-              ``make model`` (3 threads, CPU 20.6 s)
-protocol      Same constants and flags as ``make        4,418,602 465 s
-              model``, 3 threads, 284 MB
-pipeline      ``make model`` before this change, 8      2,941,384 179 to
-              threads                                             266 s
-============= ========================================= ========= ========
+============= ========= ======== ========
+Run           States    Wall     CPU
+============= ========= ======== ========
+protocol_line 72,964    5 s      3 s
+protocol_pair 324,993   30 s     21 s
+protocol      4,418,602 680 s    520 s
+pipeline      2,941,384 675 s    746 s
+============= ========= ======== ========
 
 Keeping the request order per line only took protocol_pair from 396,539
 states to 324,993, and the one-pass property check halved the time per
