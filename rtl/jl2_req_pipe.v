@@ -189,8 +189,6 @@ module jl2_req_pipe #(
   // Op classes
   localparam [1:0] CLASS_CORE = 2'd0;
   localparam [1:0] CLASS_INST = 2'd1;
-  localparam [1:0] CLASS_SNOOP = 2'd2;
-  localparam [1:0] CLASS_APPLY = 2'd3;
 
   // Wait kinds
   localparam [2:0] WAIT_DRAIN = 3'd1;
@@ -201,9 +199,6 @@ module jl2_req_pipe #(
 
   localparam [1:0] VB_EVICT = 2'd0;
   localparam [1:0] VB_CLEANDATA = 2'd2;
-
-  localparam [3:0] INSTALL_AGE = `JL2_INSTALL_AGE;
-  localparam [6:0] LR_HOLD_LIMIT = `JL2_LR_HOLD_LIMIT;
 
   // ==========================================================================
   // P0 arbitration
@@ -225,111 +220,97 @@ module jl2_req_pipe #(
   wire [255:0] rq_rd_wdata;
   wire [31:0] rq_rd_wstrb;
 
-  reg [3:0] aged_block_reg;
+  wire sel_inst;
+  wire sel_snoop;
+  wire sel_rq;
+  wire sel_core;
+  wire sel_apply;
+  wire rsp_avail1_low;
+  wire rsp_avail2_low;
+  wire p0_valid;
+  wire [1:0] p0_class;
+  wire [3:0] p0_op;
+  wire [5:0] p0_id;
+  wire [PADDR_WIDTH-1:0] p0_addr;
+  wire [2:0] p0_size;
+  wire [3:0] p0_amo;
+  wire [RQ_W-1:0] p0_slot;
+  wire p0_tgt_valid;
+  wire [MSHR_W-1:0] p0_tgt_idx;
+  wire p0_replay;
+  wire p0_token;
+  wire [1:0] p0_rsv;
 
-  wire core_two = (core_creq_op == `JL2_OP_LOAD) && (core_creq_size == `JL2_SIZE_64);
-  wire core_write = (core_creq_op == `JL2_OP_STORE) || (core_creq_op == `JL2_OP_AMO) ||
-      (core_creq_op == `JL2_OP_SC);
-  wire inst_two = (mshr_inst_prim_op == `JL2_OP_LOAD) && mshr_inst_prim_size64;
-  wire inst_ok = mshr_inst_valid &&
-      (!mshr_inst_prim_valid || (inst_two ? core_rsp_avail2 : core_rsp_avail1)) &&
-      !((mshr_inst_kind == `JL2_INST_FILL) && dc_wb_hold);
-
-  // An install that waits for response slots keeps them from later ops.
-  // Otherwise one-beat hits take every freed slot and a 64-byte primary
-  // never finds two.
-  wire inst_wait_rsp = mshr_inst_valid && mshr_inst_prim_valid &&
-      !(inst_two ? core_rsp_avail2 : core_rsp_avail1);
-  wire rsp_avail1_low = core_rsp_avail1 && !inst_wait_rsp;
-  wire rsp_avail2_low = core_rsp_avail2 && !inst_wait_rsp;
-
-  wire core_ok = core_creq_valid && rq_rsv_ok && (core_two ? rsp_avail2_low : rsp_avail1_low) &&
-      !(core_write && dc_wb_hold);
-  wire aged_win = inst_ok && mshr_inst_aged && snp_op_valid && (aged_block_reg == 4'd0);
-
-  wire sel_inst = aged_win || (!snp_op_valid && inst_ok);
-  wire sel_snoop = snp_op_valid && !aged_win;
-  wire sel_rq_drain = !snp_op_valid && !inst_ok && rq_iss_valid && rq_iss_drain;
-  wire sel_urgent = !snp_op_valid && !inst_ok && !sel_rq_drain && iq_apply_valid && iq_apply_urgent;
-  wire sel_rq = sel_rq_drain || (!snp_op_valid && !inst_ok && !sel_urgent && rq_iss_valid);
-  wire sel_core = !snp_op_valid && !inst_ok && !(iq_apply_valid && iq_apply_urgent) &&
-      !rq_iss_valid && core_ok;
-  wire sel_idle = !snp_op_valid && !inst_ok && !rq_iss_valid && !core_ok && iq_apply_valid;
-  wire sel_apply = sel_urgent || (sel_idle && !sel_urgent);
+  jl2_req_arb #(
+      .MSHRS      (MSHRS),
+      .PADDR_WIDTH(PADDR_WIDTH)
+  ) u_arb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .core_valid      (core_creq_valid),
+      .core_op         (core_creq_op),
+      .core_id         (core_creq_id),
+      .core_addr       (core_creq_addr),
+      .core_size       (core_creq_size),
+      .core_amo        (core_creq_amo),
+      .rsp_avail1      (core_rsp_avail1),
+      .rsp_avail2      (core_rsp_avail2),
+      .rsp_avail1_low  (rsp_avail1_low),
+      .rsp_avail2_low  (rsp_avail2_low),
+      .rsp_reserve     (core_rsp_reserve),
+      .wb_hold         (dc_wb_hold),
+      .rq_rsv_ok       (rq_rsv_ok),
+      .rq_rsv_idx      (rq_rsv_idx),
+      .rq_iss_valid    (rq_iss_valid),
+      .rq_iss_drain    (rq_iss_drain),
+      .rq_iss_idx      (rq_iss_idx),
+      .rq_iss_op       (rq_iss_op),
+      .rq_iss_id       (rq_iss_id),
+      .rq_iss_addr     (rq_iss_addr),
+      .rq_iss_size     (rq_iss_size),
+      .rq_iss_amo      (rq_iss_amo),
+      .rq_iss_tgt_valid(rq_iss_tgt_valid),
+      .rq_iss_tgt_idx  (rq_iss_tgt_idx),
+      .rq_iss_token    (rq_iss_token),
+      .inst_valid      (mshr_inst_valid),
+      .inst_kind       (mshr_inst_kind),
+      .inst_line       (mshr_inst_line),
+      .inst_aged       (mshr_inst_aged),
+      .inst_prim_valid (mshr_inst_prim_valid),
+      .inst_prim_op    (mshr_inst_prim_op),
+      .inst_prim_id    (mshr_inst_prim_id),
+      .inst_prim_beat  (mshr_inst_prim_beat),
+      .inst_prim_size64(mshr_inst_prim_size64),
+      .snp_valid       (snp_op_valid),
+      .snp_line        (snp_op_line),
+      .apply_valid     (iq_apply_valid),
+      .apply_line      (iq_apply_line),
+      .apply_urgent    (iq_apply_urgent),
+      .sel_inst        (sel_inst),
+      .sel_snoop       (sel_snoop),
+      .sel_rq          (sel_rq),
+      .sel_core        (sel_core),
+      .sel_apply       (sel_apply),
+      .op_valid        (p0_valid),
+      .op_class        (p0_class),
+      .op_code         (p0_op),
+      .op_id           (p0_id),
+      .op_addr         (p0_addr),
+      .op_size         (p0_size),
+      .op_amo          (p0_amo),
+      .op_slot         (p0_slot),
+      .op_tgt_valid    (p0_tgt_valid),
+      .op_tgt_idx      (p0_tgt_idx),
+      .op_replay       (p0_replay),
+      .op_token        (p0_token),
+      .op_rsv          (p0_rsv)
+  );
 
   assign core_creq_grant = sel_core;
   assign mshr_inst_grant = sel_inst;
   assign snp_op_grant    = sel_snoop;
   assign iq_apply_grant  = sel_apply;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      aged_block_reg <= 4'd0;
-    end else if (aged_win) begin
-      aged_block_reg <= INSTALL_AGE;
-    end else if (aged_block_reg != 4'd0) begin
-      aged_block_reg <= aged_block_reg - 1'b1;
-    end
-  end
-
-  // Op fields at P0
-  reg  [            1:0] p0_class;
-  reg  [            3:0] p0_op;
-  reg  [            5:0] p0_id;
-  reg  [PADDR_WIDTH-1:0] p0_addr;
-  reg  [            2:0] p0_size;
-  reg  [            3:0] p0_amo;
-  reg  [       RQ_W-1:0] p0_slot;
-  reg                    p0_tgt_valid;
-  reg  [     MSHR_W-1:0] p0_tgt_idx;
-  reg                    p0_replay;
-  reg                    p0_token;
-  reg  [            1:0] p0_rsv;
-  wire                   p0_valid = sel_inst | sel_snoop | sel_rq | sel_core | sel_apply;
-
-  always @(*) begin
-    p0_class     = CLASS_CORE;
-    p0_op        = core_creq_op;
-    p0_id        = core_creq_id;
-    p0_addr      = core_creq_addr;
-    p0_size      = core_creq_size;
-    p0_amo       = core_creq_amo;
-    p0_slot      = rq_rsv_idx;
-    p0_tgt_valid = 1'b0;
-    p0_tgt_idx   = rq_iss_tgt_idx;
-    p0_replay    = 1'b0;
-    p0_token     = 1'b0;
-    p0_rsv       = core_two ? 2'd2 : 2'd1;
-    if (sel_inst) begin
-      p0_class = CLASS_INST;
-      p0_op    = mshr_inst_prim_op;
-      p0_id    = mshr_inst_prim_id;
-      p0_addr  = {mshr_inst_line, mshr_inst_prim_beat, 5'd0};
-      p0_size  = mshr_inst_prim_size64 ? `JL2_SIZE_64 : `JL2_SIZE_32;
-      p0_rsv   = !mshr_inst_prim_valid ? 2'd0 : inst_two ? 2'd2 : 2'd1;
-    end else if (sel_snoop) begin
-      p0_class = CLASS_SNOOP;
-      p0_addr  = {snp_op_line, 6'd0};
-      p0_rsv   = 2'd0;
-    end else if (sel_apply) begin
-      p0_class = CLASS_APPLY;
-      p0_addr  = {iq_apply_line, 6'd0};
-      p0_rsv   = 2'd0;
-    end else if (sel_rq) begin
-      p0_op        = rq_iss_op;
-      p0_id        = rq_iss_id;
-      p0_addr      = rq_iss_addr;
-      p0_size      = rq_iss_size;
-      p0_amo       = rq_iss_amo;
-      p0_slot      = rq_iss_idx;
-      p0_tgt_valid = rq_iss_tgt_valid;
-      p0_replay    = 1'b1;
-      p0_token     = rq_iss_token;
-      p0_rsv       = ((rq_iss_op == `JL2_OP_LOAD) && (rq_iss_size == `JL2_SIZE_64)) ? 2'd2 : 2'd1;
-    end
-  end
-
-  assign core_rsp_reserve = (sel_core || sel_rq || sel_inst) ? p0_rsv : 2'd0;
 
   // ==========================================================================
   // Pipeline registers P1 and P2
@@ -547,124 +528,106 @@ module jl2_req_pipe #(
   reg p3_apply_done_reg;
   reg p3_iq_drop_reg;
   reg p3_evict_reg;
-  reg lr_valid_reg;
-  reg [LINE_W-1:0] lr_line_reg;
-  reg [MSHRS-1:0] error_reg;
-  reg [MSHRS-1:0] clean_reg;
-  // Writeback data of a CLEAN still names the MSHR after the entry retired
-  reg [MSHRS-1:0] clean_data_reg;
-  reg [VIC_W-1:0] clean_vic_reg[0:MSHRS-1];
+  wire lr_valid;
+  wire [LINE_W-1:0] lr_line;
+  wire book_clean;
+  wire book_error;
+  wire [MSHRS-1:0] clean_busy;
+  wire [VICTIMS-1:0] pin_match;
+  wire [WAYS-1:0] pin_ways;
 
   // Tags: the array returns the old row on a same-cycle write
   wire [      ROW_W-1:0] row = (p3_tag_write_reg && (p3_set == p2_set)) ? p3_tag_row_reg :
       (p4_tag_write_reg && (p4_tag_set_reg == p2_set)) ? p4_tag_row_reg : tag_core_rd_row;
 
-  // MSHR file, with the allocation made at P3 this cycle
-  wire alloc_fwd = p3_valid_reg && p3_alloc_reg && (p3_line == p2_line);
-  wire lk_hit = mshr_lk_hit || alloc_fwd;
-  wire [MSHR_W-1:0] lk_idx = alloc_fwd ? p3_alloc_idx_reg : mshr_lk_idx;
-  // An install at P3 this cycle opens the drain for an op right behind it
-  wire inst_fwd = p3_valid_reg && (p3_class_reg == CLASS_INST) && p3_inst_done_reg &&
-      !p3_mark_error_reg && (p3_ikind_reg != `JL2_INST_CLEAN) && (p3_midx_reg == mshr_lk_idx);
-  wire lk_drain = (mshr_lk_drain || inst_fwd) && !alloc_fwd;
-  wire lk_clean = alloc_fwd ? (p3_alloc_kind_reg == `JL2_MSHR_CLEAN) : clean_reg[mshr_lk_idx];
-  wire lk_error = !alloc_fwd && (error_reg[mshr_lk_idx] ||
-      (p3_valid_reg && p3_mark_error_reg && (p3_midx_reg == mshr_lk_idx)));
-  wire lk_retiring = !alloc_fwd && mshr_retire_valid && (mshr_retire_idx == mshr_lk_idx);
+  wire clean_data_now = p3_valid_reg && (p3_class_reg == CLASS_INST) &&
+      (p3_ikind_reg == `JL2_INST_CLEAN);
+
+  wire lk_hit;
+  wire [MSHR_W-1:0] lk_idx;
+  wire lk_drain;
+  wire lk_clean;
+  wire lk_error;
+  wire lk_retiring;
+  wire [WAYS-1:0] rsv_ways;
+  wire [MSHRS-1:0] mshr_free;
+  wire [VICTIMS-1:0] vic_free;
+  wire vb_hit;
+  wire [VIC_W-1:0] vb_idx;
+  wire vb_moving;
+  wire iq_hit;
+  wire apply_live;
+  wire lr_valid_fwd;
+  wire [LINE_W-1:0] lr_line_fwd;
 
   assign mshr_lk_line = p2_line;
   assign mshr_rsv_set = p2_set;
 
-  // A CLEAN line stays pinned until its Writeback data leaves the victim slot,
-  // because no other transaction for the line may open before that.
-  reg [VICTIMS-1:0] pin_valid_reg;
-  reg [LINE_W-1:0] pin_line_reg[0:VICTIMS-1];
-  reg [WAY_W-1:0] pin_way_reg[0:VICTIMS-1];
-  wire               clean_data_now = p3_valid_reg && (p3_class_reg == CLASS_INST) &&
-      (p3_ikind_reg == `JL2_INST_CLEAN);
-
-  reg [WAYS-1:0] rsv_ways;
-  reg [MSHRS-1:0] mshr_free;
-  reg [VICTIMS-1:0] vic_free;
-
-  function automatic [WAYS-1:0] way_bit;
-    input [WAY_W-1:0] way;
-    begin
-      way_bit = {{(WAYS - 1) {1'b0}}, 1'b1} << way;
-    end
-  endfunction
-
-  integer n1;
-  always @(*) begin
-    n1        = 0;
-    rsv_ways  = mshr_rsv_ways;
-    mshr_free = mshr_free_vec & ~clean_data_reg;
-    vic_free  = vb_free_vec;
-    if (p3_valid_reg && p3_alloc_reg) begin
-      for (n1 = 0; n1 < WAYS; n1 = n1 + 1) begin
-        if ((p3_set == p2_set) && (p3_alloc_way_reg == n1[WAY_W-1:0])) begin
-          rsv_ways[n1] = 1'b1;
-        end
-      end
-      for (n1 = 0; n1 < MSHRS; n1 = n1 + 1) begin
-        if (p3_alloc_idx_reg == n1[MSHR_W-1:0]) begin
-          mshr_free[n1] = 1'b0;
-        end
-      end
-    end
-    for (n1 = 0; n1 < VICTIMS; n1 = n1 + 1) begin
-      if (pin_valid_reg[n1] && (pin_line_reg[n1][SET_W-1:0] == p2_set)) begin
-        rsv_ways = rsv_ways | way_bit(pin_way_reg[n1]);
-      end
-    end
-    if (clean_data_now && (p3_set == p2_set)) begin
-      rsv_ways = rsv_ways | way_bit(p3_iway_reg);
-    end
-    if (p3_valid_reg && p3_vb_alloc_reg && (p3_vb_kind_reg != VB_CLEANDATA)) begin
-      for (n1 = 0; n1 < VICTIMS; n1 = n1 + 1) begin
-        if (p3_vb_idx_reg == n1[VIC_W-1:0]) begin
-          vic_free[n1] = 1'b0;
-        end
-      end
-    end
-  end
-
-  // Victim buffer and invalidation queue compares
-  reg                 vb_hit;
-  reg     [VIC_W-1:0] vb_idx;
-  reg                 iq_hit;
-
-  integer             n2;
-  always @(*) begin
-    vb_hit = 1'b0;
-    vb_idx = {VIC_W{1'b0}};
-    for (n2 = 0; n2 < VICTIMS; n2 = n2 + 1) begin
-      if ((vb_valid_vec[n2] && (vb_line_flat[n2*LINE_W+:LINE_W] == p2_line)) ||
-          (pin_valid_reg[n2] && (pin_line_reg[n2] == p2_line))) begin
-        vb_hit = 1'b1;
-        vb_idx = n2[VIC_W-1:0];
-      end
-    end
-    iq_hit = 1'b0;
-    for (n2 = 0; n2 < IQD; n2 = n2 + 1) begin
-      if (iq_valid_vec[n2] && (iq_line_flat[n2*LINE_W+:LINE_W] == p2_line)) begin
-        iq_hit = 1'b1;
-      end
-    end
-  end
-
-  // An apply whose entry was dropped by a newer grant leaves the line alone
-  wire [LINE_W-1:0] apply_entry_line = iq_line_flat[p2_aidx_reg*LINE_W+:LINE_W];
-  wire apply_live = iq_valid_vec[p2_aidx_reg] && (apply_entry_line == p2_line) &&
-      !(iq_drop_valid && (iq_drop_line == p2_line));
-
-  wire vb_moving = (p3_valid_reg && p3_vb_alloc_reg && (p3_vb_kind_reg == VB_EVICT) &&
-      (p3_vb_line_reg == p2_line)) || (clean_data_now && (p3_line == p2_line));
-
-  // LR reservation as the op at P3 leaves it
-  wire lr_valid_fwd = (p3_valid_reg && p3_lr_set_reg) ? 1'b1 :
-      (p3_valid_reg && p3_lr_clear_reg) ? 1'b0 : lr_valid_reg;
-  wire [LINE_W-1:0] lr_line_fwd = (p3_valid_reg && p3_lr_set_reg) ? p3_line : lr_line_reg;
+  jl2_req_lookup #(
+      .WAYS       (WAYS),
+      .SET_W      (SET_W),
+      .MSHRS      (MSHRS),
+      .IQ_DEPTH   (IQ_DEPTH),
+      .VICTIMS    (VICTIMS),
+      .PADDR_WIDTH(PADDR_WIDTH)
+  ) u_lookup (
+      .line(p2_line),
+      .apply_idx(p2_aidx_reg),
+      .p3_alloc(p3_valid_reg && p3_alloc_reg),
+      .p3_alloc_idx(p3_alloc_idx_reg),
+      .p3_alloc_clean(p3_alloc_kind_reg == `JL2_MSHR_CLEAN),
+      .p3_alloc_way(p3_alloc_way_reg),
+      .p3_install    (p3_valid_reg && (p3_class_reg == CLASS_INST) && p3_inst_done_reg &&
+                      !p3_mark_error_reg && (p3_ikind_reg != `JL2_INST_CLEAN)),
+      .p3_mark_error(p3_valid_reg && p3_mark_error_reg),
+      .p3_inst_idx(p3_midx_reg),
+      .p3_vb_take(p3_valid_reg && p3_vb_alloc_reg && (p3_vb_kind_reg != VB_CLEANDATA)),
+      .p3_vb_evict(p3_valid_reg && p3_vb_alloc_reg && (p3_vb_kind_reg == VB_EVICT)),
+      .p3_vb_idx(p3_vb_idx_reg),
+      .p3_vb_line(p3_vb_line_reg),
+      .p3_clean_data(clean_data_now),
+      .p3_clean_way(p3_iway_reg),
+      .p3_line(p3_line),
+      .p3_lr_set(p3_valid_reg && p3_lr_set_reg),
+      .p3_lr_clear(p3_valid_reg && p3_lr_clear_reg),
+      .mshr_hit(mshr_lk_hit),
+      .mshr_idx(mshr_lk_idx),
+      .mshr_drain(mshr_lk_drain),
+      .mshr_rsv_ways(mshr_rsv_ways),
+      .mshr_free_vec(mshr_free_vec),
+      .retire_valid(mshr_retire_valid),
+      .retire_idx(mshr_retire_idx),
+      .book_clean(book_clean),
+      .book_error(book_error),
+      .clean_busy(clean_busy),
+      .pin_match(pin_match),
+      .pin_ways(pin_ways),
+      .lr_valid(lr_valid),
+      .lr_line(lr_line),
+      .vb_free_vec(vb_free_vec),
+      .vb_valid_vec(vb_valid_vec),
+      .vb_line_flat(vb_line_flat),
+      .iq_valid_vec(iq_valid_vec),
+      .iq_line_flat(iq_line_flat),
+      .iq_drop_valid(iq_drop_valid),
+      .iq_drop_line(iq_drop_line),
+      .lk_hit(lk_hit),
+      .lk_idx(lk_idx),
+      .lk_drain(lk_drain),
+      .lk_clean(lk_clean),
+      .lk_error(lk_error),
+      .lk_retiring(lk_retiring),
+      .rsv_ways(rsv_ways),
+      .mshr_free(mshr_free),
+      .vic_free(vic_free),
+      .vb_hit(vb_hit),
+      .vb_idx(vb_idx),
+      .vb_moving(vb_moving),
+      .iq_hit(iq_hit),
+      .apply_live(apply_live),
+      .lr_valid_fwd(lr_valid_fwd),
+      .lr_line_fwd(lr_line_fwd)
+  );
 
   // ==========================================================================
   // P2 decision
@@ -1080,104 +1043,45 @@ module jl2_req_pipe #(
   assign core_rsp_release       = p3_valid_reg ? (p3_rsv_reg - p3_rsp_used_reg) : 2'd0;
 
   // ==========================================================================
-  // LR reservation and per-MSHR flags
+  // LR reservation, CLEAN pins and MSHR flags
   // ==========================================================================
-  reg        lr_hold_reg;
-  reg  [6:0] lr_age_reg;
-  wire       lr_set_now = p3_valid_reg && p3_lr_set_reg;
-  wire       lr_clear_now = p3_valid_reg && p3_lr_clear_reg;
+  jl2_req_book #(
+      .WAYS       (WAYS),
+      .SET_W      (SET_W),
+      .MSHRS      (MSHRS),
+      .VICTIMS    (VICTIMS),
+      .PADDR_WIDTH(PADDR_WIDTH)
+  ) u_book (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .lr_set       (p3_valid_reg && p3_lr_set_reg),
+      .lr_clear     (p3_valid_reg && p3_lr_clear_reg),
+      .lr_hold_set  (p3_lr_hold_reg),
+      .line         (p3_line),
+      .alloc        (p3_valid_reg && p3_alloc_reg),
+      .alloc_idx    (p3_alloc_idx_reg),
+      .alloc_clean  (p3_alloc_kind_reg == `JL2_MSHR_CLEAN),
+      .mark_error   (p3_valid_reg && p3_mark_error_reg),
+      .inst_idx     (p3_midx_reg),
+      .clean_data   (clean_data_now),
+      .clean_vic    (p3_vb_idx_reg),
+      .clean_way    (p3_iway_reg),
+      .retire_valid (mshr_retire_valid),
+      .retire_idx   (mshr_retire_idx),
+      .vb_free_valid(vb_free_valid),
+      .vb_free_idx  (vb_free_idx),
+      .lr_valid     (lr_valid),
+      .lr_line      (lr_line),
+      .lr_release   (mshr_lr_release),
+      .lookup_idx   (mshr_lk_idx),
+      .lookup_line  (p2_line),
+      .lookup_clean (book_clean),
+      .lookup_error (book_error),
+      .clean_busy   (clean_busy),
+      .pin_match    (pin_match),
+      .pin_ways     (pin_ways)
+  );
 
-  assign mshr_lr_release = lr_hold_reg && (lr_set_now || lr_clear_now);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lr_valid_reg <= 1'b0;
-      lr_hold_reg  <= 1'b0;
-      lr_age_reg   <= 7'd0;
-    end else begin
-      if (lr_set_now) begin
-        lr_valid_reg <= 1'b1;
-        lr_hold_reg  <= p3_lr_hold_reg;
-        lr_age_reg   <= 7'd0;
-      end else if (lr_clear_now) begin
-        lr_valid_reg <= 1'b0;
-        lr_hold_reg  <= 1'b0;
-      end else if (lr_hold_reg) begin
-        lr_age_reg  <= lr_age_reg + 1'b1;
-        lr_hold_reg <= (lr_age_reg != LR_HOLD_LIMIT - 1'b1);
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (lr_set_now) begin
-      lr_line_reg <= p3_line;
-    end
-  end
-
-  integer n4;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      error_reg      <= {MSHRS{1'b0}};
-      clean_reg      <= {MSHRS{1'b0}};
-      clean_data_reg <= {MSHRS{1'b0}};
-    end else begin
-      for (n4 = 0; n4 < MSHRS; n4 = n4 + 1) begin
-        if (vb_free_valid && (vb_free_idx == clean_vic_reg[n4])) begin
-          clean_data_reg[n4] <= 1'b0;
-        end
-        if (clean_data_now && (p3_midx_reg == n4[MSHR_W-1:0])) begin
-          clean_data_reg[n4] <= 1'b1;
-        end
-        if (mshr_retire_valid && (mshr_retire_idx == n4[MSHR_W-1:0])) begin
-          error_reg[n4] <= 1'b0;
-          clean_reg[n4] <= 1'b0;
-        end
-        if (p3_valid_reg && p3_mark_error_reg && (p3_midx_reg == n4[MSHR_W-1:0])) begin
-          error_reg[n4] <= 1'b1;
-        end
-        if (p3_valid_reg && p3_alloc_reg && (p3_alloc_idx_reg == n4[MSHR_W-1:0])) begin
-          error_reg[n4] <= 1'b0;
-          clean_reg[n4] <= (p3_alloc_kind_reg == `JL2_MSHR_CLEAN);
-        end
-      end
-    end
-  end
-
-  integer n5;
-  always @(posedge clk) begin
-    for (n5 = 0; n5 < MSHRS; n5 = n5 + 1) begin
-      if (clean_data_now && (p3_midx_reg == n5[MSHR_W-1:0])) begin
-        clean_vic_reg[n5] <= p3_vb_idx_reg;
-      end
-    end
-  end
-
-  integer n6;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pin_valid_reg <= {VICTIMS{1'b0}};
-    end else begin
-      for (n6 = 0; n6 < VICTIMS; n6 = n6 + 1) begin
-        if (vb_free_valid && (vb_free_idx == n6[VIC_W-1:0])) begin
-          pin_valid_reg[n6] <= 1'b0;
-        end
-        if (clean_data_now && (p3_vb_idx_reg == n6[VIC_W-1:0])) begin
-          pin_valid_reg[n6] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  integer n7;
-  always @(posedge clk) begin
-    for (n7 = 0; n7 < VICTIMS; n7 = n7 + 1) begin
-      if (clean_data_now && (p3_vb_idx_reg == n7[VIC_W-1:0])) begin
-        pin_line_reg[n7] <= p3_line;
-        pin_way_reg[n7]  <= p3_iway_reg;
-      end
-    end
-  end
 
   // ==========================================================================
   // Replay queue
@@ -1238,7 +1142,7 @@ module jl2_req_pipe #(
       .vb_free_valid (vb_free_valid),
       .vb_free_idx   (vb_free_idx),
       .iq_event      (iq_event_p3),
-      .mshr_avail    (|(mshr_free_vec & ~clean_data_reg)),
+      .mshr_avail    (|(mshr_free_vec & ~clean_busy)),
       .vic_avail     (|vb_free_vec),
       .early_wake    (p1_valid_reg && (p1_class_reg == CLASS_INST)),
       .older_flat    (rq_older_flat)

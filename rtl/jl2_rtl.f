@@ -10,8 +10,11 @@ rtl/jl2_mshr_entry.v
 rtl/jl2_plru.v
 rtl/jl2_regs.v
 rtl/jl2_replay_q.v
+rtl/jl2_req_arb.v
+rtl/jl2_req_book.v
 rtl/jl2_req_data.v
 rtl/jl2_req_decide.v
+rtl/jl2_req_lookup.v
 rtl/jl2_req_pipe.v
 rtl/jl2_snoop.v
 rtl/jl2_tag_array.v

@@ -149,5 +149,7 @@ bind jl2_req_pipe jl2_req_pipe_chk #(
     .VIC_W  (VIC_W)
 ) u_req_pipe_chk (
     .dc_wr_en_any(|dc_wr_en),
+    .lr_hold_reg (u_book.lr_hold_reg),
+    .lr_valid_reg(u_book.lr_valid_reg),
     .*
 );
