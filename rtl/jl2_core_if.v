@@ -354,13 +354,30 @@ module jl2_core_if #(
 
   wire [            1:0] beats_in = {1'b0, rsp_valid} + {1'b0, rsp2_valid};
   wire [            1:0] writes = {1'b0, write0} + {1'b0, write1};
-  wire [ RSPQ_CNT_W-1:0] free_next = RSPQ_DEPTH[RSPQ_CNT_W-1:0] - reserved_next - rspq_count_next;
+  // The slot count is formed without this cycle's P0 reservation, which
+  // arrives late from the grant, and the reservation only selects among
+  // compares made in advance.
+  reg  [ RSPQ_CNT_W-1:0] unreserved_next;
+  wire [ RSPQ_CNT_W-1:0] free_base = RSPQ_DEPTH[RSPQ_CNT_W-1:0] - unreserved_next - rspq_count_next;
+  wire [            5:1] free_at_least;
+
+  genvar k;
+  generate
+    for (k = 1; k <= 5; k = k + 1) begin : g_free
+      localparam [RSPQ_CNT_W-1:0] LEVEL = k;
+      assign free_at_least[k] = (free_base >= LEVEL);
+    end
+  endgenerate
+
+  wire [2:0] avail_next = (rsp_reserve == 2'd0) ? free_at_least[3:1] :
+      (rsp_reserve == 2'd1) ? free_at_least[4:2] : free_at_least[5:3];
 
   always @(*) begin
     rspq_count_next = rspq_count_reg + {{(RSPQ_CNT_W - 2) {1'b0}}, writes} -
         {{(RSPQ_CNT_W - 1) {1'b0}}, rspq_pop};
-    reserved_next = reserved_reg + {{(RSPQ_CNT_W - 2) {1'b0}}, rsp_reserve} -
-        {{(RSPQ_CNT_W - 2) {1'b0}}, rsp_release} - {{(RSPQ_CNT_W - 2) {1'b0}}, beats_in};
+    unreserved_next = reserved_reg - {{(RSPQ_CNT_W - 2) {1'b0}}, rsp_release} -
+        {{(RSPQ_CNT_W - 2) {1'b0}}, beats_in};
+    reserved_next = unreserved_next + {{(RSPQ_CNT_W - 2) {1'b0}}, rsp_reserve};
   end
 
   always @(posedge clk) begin
@@ -387,9 +404,9 @@ module jl2_core_if #(
       rspq_rd_ptr_reg <= rspq_rd_ptr_reg + {{(RSPQ_PTR_W - 1) {1'b0}}, rspq_pop};
       rspq_count_reg  <= rspq_count_next;
       reserved_reg    <= reserved_next;
-      avail1_reg      <= (free_next >= 1);
-      avail2_reg      <= (free_next >= 2);
-      avail3_reg      <= (free_next >= 3);
+      avail1_reg      <= avail_next[0];
+      avail2_reg      <= avail_next[1];
+      avail3_reg      <= avail_next[2];
       if (port_free) begin
         port_valid_reg <= rspq_pop | port_take_new;
       end

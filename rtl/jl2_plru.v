@@ -22,6 +22,7 @@ module jl2_plru #(
     input  [ WAYS-1:0] eligible,
     input  [ WAYS-1:0] invalid,
     output             victim_found,
+    output             victim_invalid,
     output [WAY_W-1:0] victim_way,
     input              touch_en,
     input  [WAY_W-1:0] touch_way
@@ -137,7 +138,8 @@ module jl2_plru #(
   end
 
   assign victim_found = |eligible;
-  assign victim_way   = invalid_found ? invalid_way : walk_way;
+  assign victim_invalid = invalid_found;
+  assign victim_way = invalid_found ? invalid_way : walk_way;
 
   // --------------------------------------------------------------------------
   // Touch

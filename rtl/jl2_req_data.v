@@ -1,5 +1,5 @@
 // ============================================================================
-// jl2_req_data.v : P4 read data, byte merge, P5 AMO and push
+// jl2_req_data.v : P4 read data, merge and AMO, P5 push
 // ============================================================================
 `include "jl2_defs.vh"
 
@@ -74,60 +74,40 @@ module jl2_req_data #(
   // --------------------------------------------------------------------------
   // P4 registers
   // --------------------------------------------------------------------------
-  reg              p4_merge_reg;
-  reg              p4_rsp_reg;
-  reg              p4_vb_reg;
-  reg              p4_snp_reg;
-  reg  [SET_W-1:0] p4_set_reg;
-  reg  [WAY_W-1:0] p4_way_reg;
-  reg              p4_beat_reg;
-  reg  [      2:0] p4_word_reg;
-  reg  [      2:0] p4_size_reg;
-  reg  [      3:0] p4_amo_func_reg;
-  reg              p4_amo_reg;
-  reg  [      5:0] p4_rsp_id_reg;
-  reg  [      1:0] p4_rsp_status_reg;
-  reg  [      1:0] p4_rsp_source_reg;
-  reg              p4_rsp_two_reg;
-  reg              p4_rsp_beat_reg;
-  reg  [    511:0] p4_fill_reg;
-  reg  [VIC_W-1:0] p4_vb_idx_reg;
-  reg  [ SQ_W-1:0] p4_snp_entry_reg;
+  reg p4_merge_reg;
+  reg p4_rsp_reg;
+  reg p4_vb_reg;
+  reg p4_snp_reg;
+  reg [SET_W-1:0] p4_set_reg;
+  reg [WAY_W-1:0] p4_way_reg;
+  reg p4_beat_reg;
+  reg [2:0] p4_word_reg;
+  reg [2:0] p4_size_reg;
+  reg [3:0] p4_amo_func_reg;
+  reg p4_amo_reg;
+  reg [5:0] p4_rsp_id_reg;
+  reg [1:0] p4_rsp_status_reg;
+  reg [1:0] p4_rsp_source_reg;
+  reg p4_rsp_two_reg;
+  reg p4_rsp_beat_reg;
+  reg [511:0] p4_fill_reg;
+  reg [VIC_W-1:0] p4_vb_idx_reg;
+  reg [SQ_W-1:0] p4_snp_entry_reg;
 
   // --------------------------------------------------------------------------
   // P5 and forwarding registers
   // --------------------------------------------------------------------------
-  reg              p5_valid_reg;
-  reg              p5_killed_reg;
-  reg              p5_amo_reg;
-  reg  [SET_W-1:0] p5_set_reg;
-  reg  [WAY_W-1:0] p5_way_reg;
-  reg              p5_beat_reg;
-  reg  [      2:0] p5_word_reg;
-  reg  [      2:0] p5_size_reg;
-  reg  [      3:0] p5_amo_func_reg;
-  reg  [    255:0] p5_merged_reg;
-  reg  [    255:0] p5_operand_reg;
-  reg              p6_valid_reg;
-  reg  [SET_W-1:0] p6_set_reg;
-  reg  [WAY_W-1:0] p6_way_reg;
-  reg              p6_beat_reg;
-  reg  [    255:0] p6_data_reg;
-
-  // --------------------------------------------------------------------------
-  // P5 result
-  // --------------------------------------------------------------------------
-  wire [    255:0] amo_beat;
-  wire [    255:0] p5_data = p5_amo_reg ? amo_beat : p5_merged_reg;
-
-  jl2_amo_alu u_amo (
-      .old_beat    (p5_merged_reg),
-      .operand_beat(p5_operand_reg),
-      .word_index  (p5_word_reg),
-      .size        (p5_size_reg),
-      .func        (p5_amo_func_reg),
-      .new_beat    (amo_beat)
-  );
+  reg p5_valid_reg;
+  reg p5_killed_reg;
+  reg [SET_W-1:0] p5_set_reg;
+  reg [WAY_W-1:0] p5_way_reg;
+  reg p5_beat_reg;
+  reg [255:0] p5_data_reg;
+  reg p6_valid_reg;
+  reg [SET_W-1:0] p6_set_reg;
+  reg [WAY_W-1:0] p6_way_reg;
+  reg p6_beat_reg;
+  reg [255:0] p6_data_reg;
 
   // --------------------------------------------------------------------------
   // P4 forwarding
@@ -135,9 +115,9 @@ module jl2_req_data #(
   // Merges still at P5 and the one pushed last cycle are newer than the banks.
   wire p5_same = p5_valid_reg && (p5_set_reg == p4_set_reg) && (p5_way_reg == p4_way_reg);
   wire p6_same = p6_valid_reg && (p6_set_reg == p4_set_reg) && (p6_way_reg == p4_way_reg);
-  wire [255:0] beat0 = (p5_same && !p5_beat_reg) ? p5_data :
+  wire [255:0] beat0 = (p5_same && !p5_beat_reg) ? p5_data_reg :
       (p6_same && !p6_beat_reg) ? p6_data_reg : bank_data0;
-  wire [255:0] beat1 = (p5_same && p5_beat_reg) ? p5_data :
+  wire [255:0] beat1 = (p5_same && p5_beat_reg) ? p5_data_reg :
       (p6_same && p6_beat_reg) ? p6_data_reg : bank_data1;
   wire [255:0] own_beat = p4_beat_reg ? beat1 : beat0;
 
@@ -153,6 +133,22 @@ module jl2_req_data #(
       end
     end
   end
+
+  // --------------------------------------------------------------------------
+  // AMO
+  // --------------------------------------------------------------------------
+  // The ALU works at P4 on the forwarded beat and its result is registered,
+  // so neither the merge forwarding nor the response sees an ALU output.
+  wire [255:0] amo_beat;
+
+  jl2_amo_alu u_amo (
+      .old_beat    (own_beat),
+      .operand_beat(store_data),
+      .word_index  (p4_word_reg),
+      .size        (p4_size_reg),
+      .func        (p4_amo_func_reg),
+      .new_beat    (amo_beat)
+  );
 
   // --------------------------------------------------------------------------
   // Responses
@@ -189,7 +185,7 @@ module jl2_req_data #(
   assign push_set   = p5_set_reg;
   assign push_way   = p5_way_reg;
   assign push_beat  = p5_beat_reg;
-  assign push_data  = p5_data;
+  assign push_data  = p5_data_reg;
 
   // --------------------------------------------------------------------------
   // Stage registers
@@ -233,16 +229,11 @@ module jl2_req_data #(
     p5_set_reg        <= p4_set_reg;
     p5_way_reg        <= p4_way_reg;
     p5_beat_reg       <= p4_beat_reg;
-    p5_word_reg       <= p4_word_reg;
-    p5_size_reg       <= p4_size_reg;
-    p5_amo_func_reg   <= p4_amo_func_reg;
-    p5_amo_reg        <= p4_amo_reg;
-    p5_merged_reg     <= p4_amo_reg ? own_beat : merged;
-    p5_operand_reg    <= store_data;
+    p5_data_reg       <= p4_amo_reg ? amo_beat : merged;
     p6_set_reg        <= p5_set_reg;
     p6_way_reg        <= p5_way_reg;
     p6_beat_reg       <= p5_beat_reg;
-    p6_data_reg       <= p5_data;
+    p6_data_reg       <= p5_data_reg;
   end
 
 endmodule

@@ -62,6 +62,7 @@ module jl2_req_decide #(
     output     [ WAYS-1:0] plru_eligible,
     output     [ WAYS-1:0] plru_invalid,
     input                  plru_found,
+    input                  plru_invalid_found,
     input      [WAY_W-1:0] plru_way,
     output reg             plru_touch,
     output reg [WAY_W-1:0] plru_touch_way,
@@ -174,6 +175,8 @@ module jl2_req_decide #(
     end
   endgenerate
 
+  // A line sits in at most one way, so the hit vector is one-hot and an OR
+  // of the selected fields replaces a priority chain.
   reg     [WAY_W-1:0] hit_way;
   reg     [      2:0] hit_state;
   integer             w;
@@ -182,10 +185,8 @@ module jl2_req_decide #(
     hit_way   = {WAY_W{1'b0}};
     hit_state = `JL2_ST_I;
     for (w = 0; w < WAYS; w = w + 1) begin
-      if (way_hit[w]) begin
-        hit_way   = w[WAY_W-1:0];
-        hit_state = way_state[w];
-      end
+      hit_way   = hit_way | ({WAY_W{way_hit[w]}} & w[WAY_W-1:0]);
+      hit_state = hit_state | ({3{way_hit[w]}} & way_state[w]);
     end
   end
 
@@ -197,14 +198,25 @@ module jl2_req_decide #(
   assign plru_eligible = ~rsv_ways;
   assign plru_invalid  = way_invalid;
 
-  wire    [ TAG_W-1:0] victim_tag = way_tag[plru_way];
-  wire    [       2:0] victim_state = way_state[plru_way];
-  wire                 victim_valid = (victim_state != `JL2_ST_I);
-  wire    [LINE_W-1:0] victim_line = {victim_tag, op_set};
+  // The PLRU takes an invalid eligible way first, so the victim holds a line
+  // exactly when none was found. This keeps the state mux off the decision.
+  wire [ TAG_W-1:0] victim_tag = way_tag[plru_way];
+  wire [       2:0] victim_state = way_state[plru_way];
+  wire              victim_valid = !plru_invalid_found;
+  wire [LINE_W-1:0] victim_line = {victim_tag, op_set};
 
-  reg     [MSHR_W-1:0] free_mshr;
-  reg     [ VIC_W-1:0] free_vic;
-  integer              k;
+  // Reservation compare per way, ahead of the victim choice
+  wire [  WAYS-1:0] lr_way_match;
+  generate
+    for (g = 0; g < WAYS; g = g + 1) begin : g_lr
+      assign lr_way_match[g] = (way_tag[g] == lr_line[LINE_W-1:SET_W]);
+    end
+  endgenerate
+  wire lr_victim = lr_valid && (lr_line[SET_W-1:0] == op_set) && lr_way_match[plru_way];
+
+  reg [MSHR_W-1:0] free_mshr;
+  reg [VIC_W-1:0] free_vic;
+  integer k;
 
   always @(*) begin
     free_mshr = {MSHR_W{1'b0}};
@@ -265,6 +277,22 @@ module jl2_req_decide #(
         end
       end
       set_entry = result;
+    end
+  endfunction
+
+  function automatic [ROW_W-1:0] clear_state;
+    input [ROW_W-1:0] base;
+    input [WAY_W-1:0] way;
+    reg [ROW_W-1:0] result;
+    integer e;
+    begin
+      result = base;
+      for (e = 0; e < WAYS; e = e + 1) begin
+        if (way == e[WAY_W-1:0]) begin
+          result[e*ENTRY_W+:3] = `JL2_ST_I;
+        end
+      end
+      clear_state = result;
     end
   endfunction
 
@@ -335,7 +363,7 @@ module jl2_req_decide #(
     begin
       if (victim_valid) begin
         tag_write      = 1'b1;
-        tag_row        = set_entry(row, plru_way, victim_tag, `JL2_ST_I);
+        tag_row        = clear_state(row, plru_way);
         read_beats     = 2'b11;
         read_way       = plru_way;
         kill           = 1'b1;
@@ -350,7 +378,7 @@ module jl2_req_decide #(
         vb_data        = 1'b1;
         inv_notice     = 1'b1;
         inv_line       = victim_line;
-        lr_clear       = lr_valid && (lr_line == victim_line);
+        lr_clear       = lr_victim;
       end
     end
   endtask

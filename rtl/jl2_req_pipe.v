@@ -635,6 +635,7 @@ module jl2_req_pipe #(
   wire [WAYS-1:0] plru_eligible;
   wire [WAYS-1:0] plru_invalid;
   wire plru_found;
+  wire plru_invalid_found;
   wire [WAY_W-1:0] plru_way;
   wire plru_touch;
   wire [WAY_W-1:0] plru_touch_way;
@@ -705,122 +706,124 @@ module jl2_req_pipe #(
       .VICTIMS    (VICTIMS),
       .PADDR_WIDTH(PADDR_WIDTH)
   ) u_decide (
-      .op_valid        (p2_valid_reg),
-      .op_class        (p2_class_reg),
-      .op_code         (p2_op_reg),
-      .op_line         (p2_line),
-      .op_beat         (p2_addr_reg[5]),
-      .op_size         (p2_size_reg),
-      .op_target_valid (p2_tgt_valid_reg),
-      .op_target_idx   (p2_tgt_idx_reg),
-      .op_behind       (p2_behind),
-      .op_snoop_kind   (p2_skind_reg),
-      .inst_idx        (p2_midx_reg),
-      .inst_kind       (p2_ikind_reg),
-      .inst_way        (p2_iway_reg),
-      .inst_state      (p2_istate_reg),
-      .inst_vic        (p2_ivic_reg),
-      .inst_prim_valid (p2_ipv_reg),
-      .inst_prim_op    (p2_op_reg),
-      .inst_prim_size64(p2_size_reg == `JL2_SIZE_64),
-      .row             (row),
-      .lk_hit          (lk_hit),
-      .lk_idx          (lk_idx),
-      .lk_drain        (lk_drain),
-      .lk_clean        (lk_clean),
-      .lk_error        (lk_error),
-      .lk_retiring     (lk_retiring),
-      .rsv_ways        (rsv_ways),
-      .mshr_free       (mshr_free),
-      .vic_free        (vic_free),
-      .vb_hit          (vb_hit),
-      .vb_idx          (vb_idx),
-      .vb_moving       (vb_moving),
-      .iq_hit          (iq_hit),
-      .apply_live      (apply_live),
-      .lr_valid        (lr_valid_fwd),
-      .lr_line         (lr_line_fwd),
-      .plru_eligible   (plru_eligible),
-      .plru_invalid    (plru_invalid),
-      .plru_found      (plru_found),
-      .plru_way        (plru_way),
-      .plru_touch      (plru_touch),
-      .plru_touch_way  (plru_touch_way),
-      .tag_write       (d_tag_write),
-      .tag_row         (d_tag_row),
-      .read_beats      (d_read_beats),
-      .read_way        (d_read_way),
-      .fill_write      (d_fill_write),
-      .kill            (d_kill),
-      .kill_way        (d_kill_way),
-      .alloc           (d_alloc),
-      .alloc_idx       (d_alloc_idx),
-      .alloc_kind      (d_alloc_kind),
-      .alloc_way       (d_alloc_way),
-      .alloc_state     (d_alloc_state),
-      .alloc_vic       (d_alloc_vic),
-      .alloc_prim      (d_alloc_prim),
-      .tgt_park        (d_tgt_park),
-      .tgt_park_idx    (d_tgt_park_idx),
-      .tgt_park_write  (d_tgt_park_write),
-      .tgt_join        (d_tgt_join),
-      .tgt_done        (d_tgt_done),
-      .tgt_done_idx    (d_tgt_done_idx),
-      .line_lost       (d_line_lost),
-      .inst_done       (d_inst_done),
-      .mark_error      (d_mark_error),
-      .vb_alloc        (d_vb_alloc),
-      .vb_alloc_idx    (d_vb_alloc_idx),
-      .vb_alloc_kind   (d_vb_alloc_kind),
-      .vb_alloc_line   (d_vb_alloc_line),
-      .vb_alloc_state  (d_vb_alloc_state),
-      .vb_alloc_txn    (d_vb_alloc_txn),
-      .evict           (d_evict),
-      .vb_data         (d_vb_data),
-      .snp_done        (d_snp_done),
-      .snp_state       (d_snp_state),
-      .snp_data        (d_snp_data),
-      .snp_dirty       (d_snp_dirty),
-      .snp_redo        (d_snp_redo),
-      .apply_done      (d_apply_done),
-      .iq_drop         (d_iq_drop),
-      .inv_notice      (d_inv_notice),
-      .inv_line        (d_inv_line),
-      .rsp             (d_rsp),
-      .rsp_status      (d_rsp_status),
-      .rsp_source      (d_rsp_source),
-      .rsp_two         (d_rsp_two),
-      .rsp_beat        (d_rsp_beat),
-      .rsp_used        (d_rsp_used),
-      .merge           (d_merge),
-      .amo             (d_amo),
-      .lr_set          (d_lr_set),
-      .lr_hold         (d_lr_hold),
-      .lr_clear        (d_lr_clear),
-      .park            (d_park),
-      .park_kind       (d_park_kind),
-      .park_widx       (d_park_widx),
-      .park_ready      (d_park_ready),
-      .park_armed      (d_park_armed),
-      .park_tgt_valid  (d_park_tgt_valid),
-      .park_tgt_idx    (d_park_tgt_idx)
+      .op_valid          (p2_valid_reg),
+      .op_class          (p2_class_reg),
+      .op_code           (p2_op_reg),
+      .op_line           (p2_line),
+      .op_beat           (p2_addr_reg[5]),
+      .op_size           (p2_size_reg),
+      .op_target_valid   (p2_tgt_valid_reg),
+      .op_target_idx     (p2_tgt_idx_reg),
+      .op_behind         (p2_behind),
+      .op_snoop_kind     (p2_skind_reg),
+      .inst_idx          (p2_midx_reg),
+      .inst_kind         (p2_ikind_reg),
+      .inst_way          (p2_iway_reg),
+      .inst_state        (p2_istate_reg),
+      .inst_vic          (p2_ivic_reg),
+      .inst_prim_valid   (p2_ipv_reg),
+      .inst_prim_op      (p2_op_reg),
+      .inst_prim_size64  (p2_size_reg == `JL2_SIZE_64),
+      .row               (row),
+      .lk_hit            (lk_hit),
+      .lk_idx            (lk_idx),
+      .lk_drain          (lk_drain),
+      .lk_clean          (lk_clean),
+      .lk_error          (lk_error),
+      .lk_retiring       (lk_retiring),
+      .rsv_ways          (rsv_ways),
+      .mshr_free         (mshr_free),
+      .vic_free          (vic_free),
+      .vb_hit            (vb_hit),
+      .vb_idx            (vb_idx),
+      .vb_moving         (vb_moving),
+      .iq_hit            (iq_hit),
+      .apply_live        (apply_live),
+      .lr_valid          (lr_valid_fwd),
+      .lr_line           (lr_line_fwd),
+      .plru_eligible     (plru_eligible),
+      .plru_invalid      (plru_invalid),
+      .plru_found        (plru_found),
+      .plru_invalid_found(plru_invalid_found),
+      .plru_way          (plru_way),
+      .plru_touch        (plru_touch),
+      .plru_touch_way    (plru_touch_way),
+      .tag_write         (d_tag_write),
+      .tag_row           (d_tag_row),
+      .read_beats        (d_read_beats),
+      .read_way          (d_read_way),
+      .fill_write        (d_fill_write),
+      .kill              (d_kill),
+      .kill_way          (d_kill_way),
+      .alloc             (d_alloc),
+      .alloc_idx         (d_alloc_idx),
+      .alloc_kind        (d_alloc_kind),
+      .alloc_way         (d_alloc_way),
+      .alloc_state       (d_alloc_state),
+      .alloc_vic         (d_alloc_vic),
+      .alloc_prim        (d_alloc_prim),
+      .tgt_park          (d_tgt_park),
+      .tgt_park_idx      (d_tgt_park_idx),
+      .tgt_park_write    (d_tgt_park_write),
+      .tgt_join          (d_tgt_join),
+      .tgt_done          (d_tgt_done),
+      .tgt_done_idx      (d_tgt_done_idx),
+      .line_lost         (d_line_lost),
+      .inst_done         (d_inst_done),
+      .mark_error        (d_mark_error),
+      .vb_alloc          (d_vb_alloc),
+      .vb_alloc_idx      (d_vb_alloc_idx),
+      .vb_alloc_kind     (d_vb_alloc_kind),
+      .vb_alloc_line     (d_vb_alloc_line),
+      .vb_alloc_state    (d_vb_alloc_state),
+      .vb_alloc_txn      (d_vb_alloc_txn),
+      .evict             (d_evict),
+      .vb_data           (d_vb_data),
+      .snp_done          (d_snp_done),
+      .snp_state         (d_snp_state),
+      .snp_data          (d_snp_data),
+      .snp_dirty         (d_snp_dirty),
+      .snp_redo          (d_snp_redo),
+      .apply_done        (d_apply_done),
+      .iq_drop           (d_iq_drop),
+      .inv_notice        (d_inv_notice),
+      .inv_line          (d_inv_line),
+      .rsp               (d_rsp),
+      .rsp_status        (d_rsp_status),
+      .rsp_source        (d_rsp_source),
+      .rsp_two           (d_rsp_two),
+      .rsp_beat          (d_rsp_beat),
+      .rsp_used          (d_rsp_used),
+      .merge             (d_merge),
+      .amo               (d_amo),
+      .lr_set            (d_lr_set),
+      .lr_hold           (d_lr_hold),
+      .lr_clear          (d_lr_clear),
+      .park              (d_park),
+      .park_kind         (d_park_kind),
+      .park_widx         (d_park_widx),
+      .park_ready        (d_park_ready),
+      .park_armed        (d_park_armed),
+      .park_tgt_valid    (d_park_tgt_valid),
+      .park_tgt_idx      (d_park_tgt_idx)
   );
 
   jl2_plru #(
       .SETS(SETS),
       .WAYS(WAYS)
   ) u_plru (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .rd_en       (p1_valid_reg),
-      .rd_set      (p1_set),
-      .cur_set     (p2_set),
-      .eligible    (plru_eligible),
-      .invalid     (plru_invalid),
-      .victim_found(plru_found),
-      .victim_way  (plru_way),
-      .touch_en    (p2_valid_reg && plru_touch),
-      .touch_way   (plru_touch_way)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .rd_en         (p1_valid_reg),
+      .rd_set        (p1_set),
+      .cur_set       (p2_set),
+      .eligible      (plru_eligible),
+      .invalid       (plru_invalid),
+      .victim_found  (plru_found),
+      .victim_invalid(plru_invalid_found),
+      .victim_way    (plru_way),
+      .touch_en      (p2_valid_reg && plru_touch),
+      .touch_way     (plru_touch_way)
   );
 
   assign mshr_fill_rd_en  = p2_valid_reg && (p2_class_reg == CLASS_INST) &&
@@ -850,15 +853,31 @@ module jl2_req_pipe #(
   endfunction
 
   wire iq_event_p3 = p3_valid_reg && (p3_apply_done_reg || p3_iq_drop_reg || p3_evict_reg);
-  wire p2_event = event_hit(
-      d_park_kind,
-      d_park_widx,
-      mshr_retire_valid,
-      mshr_retire_idx,
-      vb_free_valid,
-      vb_free_idx,
-      iq_event_p3
-  );
+
+  // Events of the P2 cycle are kept and matched at P3, which keeps the wake
+  // compare off the decision path.
+  reg seen_retire_valid_reg;
+  reg [MSHR_W-1:0] seen_retire_idx_reg;
+  reg seen_free_valid_reg;
+  reg [VIC_W-1:0] seen_free_idx_reg;
+  reg seen_iq_event_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seen_retire_valid_reg <= 1'b0;
+      seen_free_valid_reg   <= 1'b0;
+      seen_iq_event_reg     <= 1'b0;
+    end else begin
+      seen_retire_valid_reg <= mshr_retire_valid;
+      seen_free_valid_reg   <= vb_free_valid;
+      seen_iq_event_reg     <= iq_event_p3;
+    end
+  end
+
+  always @(posedge clk) begin
+    seen_retire_idx_reg <= mshr_retire_idx;
+    seen_free_idx_reg   <= vb_free_idx;
+  end
 
   // ==========================================================================
   // P3 registers
@@ -943,7 +962,7 @@ module jl2_req_pipe #(
     p3_park_reg           <= d_park;
     p3_park_kind_reg      <= d_park_kind;
     p3_park_widx_reg      <= d_park_widx;
-    p3_park_ready_reg     <= d_park_ready || p2_event;
+    p3_park_ready_reg     <= d_park_ready;
     p3_park_armed_reg     <= d_park_armed;
     p3_park_tgt_valid_reg <= d_park_tgt_valid;
     p3_park_tgt_idx_reg   <= d_park_tgt_idx;
@@ -979,6 +998,14 @@ module jl2_req_pipe #(
       vb_free_valid,
       vb_free_idx,
       1'b0
+  ) || event_hit(
+      p3_park_kind_reg,
+      p3_park_widx_reg,
+      seen_retire_valid_reg,
+      seen_retire_idx_reg,
+      seen_free_valid_reg,
+      seen_free_idx_reg,
+      seen_iq_event_reg
   );
 
   assign tag_wr_en              = p3_valid_reg && p3_tag_write_reg;
