@@ -36,9 +36,48 @@ module jl2_amo_alu (
   // --------------------------------------------------------------------------
   // Compute
   // --------------------------------------------------------------------------
-  wire [WORD_BITS-1:0] sum = a + b;
-  wire less_signed = $signed(a) < $signed(b);
-  wire less_unsigned = a < b;
+  // The add and both compares use a Kogge-Stone carry network. A ripple
+  // carry over 64 bits alone takes most of the clock at the slow corner.
+  function automatic [WORD_BITS:0] prefix_add;
+    input [WORD_BITS-1:0] x;
+    input [WORD_BITS-1:0] y;
+    input carry_in;
+    reg [WORD_BITS-1:0] half_sum;
+    reg [WORD_BITS-1:0] gen;
+    reg [WORD_BITS-1:0] prop;
+    reg [WORD_BITS-1:0] gen_next;
+    reg [WORD_BITS-1:0] prop_next;
+    integer span;
+    integer i;
+    begin
+      half_sum = x ^ y;
+      gen      = x & y;
+      prop     = half_sum;
+      gen[0]   = gen[0] | (prop[0] & carry_in);
+      for (span = 1; span < WORD_BITS; span = span * 2) begin
+        gen_next  = gen;
+        prop_next = prop;
+        for (i = span; i < WORD_BITS; i = i + 1) begin
+          gen_next[i]  = gen[i] | (prop[i] & gen[i-span]);
+          prop_next[i] = prop[i] & prop[i-span];
+        end
+        gen  = gen_next;
+        prop = prop_next;
+      end
+      prefix_add = {gen[WORD_BITS-1], half_sum ^ {gen[WORD_BITS-2:0], carry_in}};
+    end
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the carry out of the add is dropped
+  wire [WORD_BITS:0] sum_full = prefix_add(a, b, 1'b0);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WORD_BITS:0] diff_full = prefix_add(a, ~b, 1'b1);
+  wire [WORD_BITS-1:0] sum = sum_full[WORD_BITS-1:0];
+
+  // a - b carries out exactly when a >= b. With equal signs the difference
+  // cannot overflow, so its sign bit decides the signed compare.
+  wire less_unsigned = !diff_full[WORD_BITS];
+  wire less_signed = (a[WORD_BITS-1] != b[WORD_BITS-1]) ? a[WORD_BITS-1] : diff_full[WORD_BITS-1];
   reg [WORD_BITS-1:0] result;
 
   always @(*) begin
