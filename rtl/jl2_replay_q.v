@@ -4,6 +4,7 @@
 `include "jl2_defs.vh"
 
 module jl2_replay_q #(
+    parameter SET_W       = 9,
     parameter MSHRS       = 16,
     parameter VICTIMS     = 8,
     parameter PADDR_WIDTH = 48,
@@ -74,6 +75,9 @@ module jl2_replay_q #(
     input [MSHR_W-1:0] retire_idx,
     input              vb_free_valid,
     input [ VIC_W-1:0] vb_free_idx,
+    input [ SET_W-1:0] retire_set,
+    input              pin_free,
+    input [ SET_W-1:0] pin_free_set,
     input              iq_event,
     input              mshr_avail,
     input              vic_avail,
@@ -274,7 +278,8 @@ module jl2_replay_q #(
             end
             // A CLEAN pin on a way goes with its victim slot, not with a retire
             WAIT_SET_FREE: begin
-              if (retire_valid || vb_free_valid) begin
+              if ((retire_valid && (retire_set == addr_reg[i3][SET_W+5:6])) ||
+                  (pin_free && (pin_free_set == addr_reg[i3][SET_W+5:6]))) begin
                 ready_reg[i3] <= 1'b1;
               end
             end

@@ -48,6 +48,9 @@ module jl2_req_book #(
     input  [ LINE_W-1:0] lookup_line,
     output               lookup_clean,
     output               lookup_error,
+    output [  SET_W-1:0] retire_set,
+    output               pin_free,
+    output [  SET_W-1:0] pin_free_set,
     output [  MSHRS-1:0] clean_busy,
     output [VICTIMS-1:0] pin_match,
     output [   WAYS-1:0] pin_ways
@@ -101,8 +104,10 @@ module jl2_req_book #(
   // Writeback data of a CLEAN still names the MSHR after the entry retired
   reg     [MSHRS-1:0] clean_data_reg;
   reg     [VIC_W-1:0] clean_vic_reg  [0:MSHRS-1];
+  reg     [SET_W-1:0] mshr_set_reg   [0:MSHRS-1];
 
   integer             m;
+  integer             n;
   always @(posedge clk) begin
     if (!rst_n) begin
       error_reg      <= {MSHRS{1'b0}};
@@ -132,15 +137,19 @@ module jl2_req_book #(
   end
 
   always @(posedge clk) begin
-    for (m = 0; m < MSHRS; m = m + 1) begin
-      if (clean_data && (inst_idx == m[MSHR_W-1:0])) begin
-        clean_vic_reg[m] <= clean_vic;
+    for (n = 0; n < MSHRS; n = n + 1) begin
+      if (clean_data && (inst_idx == n[MSHR_W-1:0])) begin
+        clean_vic_reg[n] <= clean_vic;
+      end
+      if (alloc && (alloc_idx == n[MSHR_W-1:0])) begin
+        mshr_set_reg[n] <= line[SET_W-1:0];
       end
     end
   end
 
   assign lookup_clean = clean_reg[lookup_idx];
   assign lookup_error = error_reg[lookup_idx];
+  assign retire_set   = mshr_set_reg[retire_idx];
   assign clean_busy   = clean_data_reg;
 
   // --------------------------------------------------------------------------
@@ -153,6 +162,8 @@ module jl2_req_book #(
   reg     [  WAY_W-1:0] pin_way_reg   [0:VICTIMS-1];
 
   integer               v;
+  integer               w;
+  integer               u;
   always @(posedge clk) begin
     if (!rst_n) begin
       pin_valid_reg <= {VICTIMS{1'b0}};
@@ -169,10 +180,10 @@ module jl2_req_book #(
   end
 
   always @(posedge clk) begin
-    for (v = 0; v < VICTIMS; v = v + 1) begin
-      if (clean_data && (clean_vic == v[VIC_W-1:0])) begin
-        pin_line_reg[v] <= line;
-        pin_way_reg[v]  <= clean_way;
+    for (w = 0; w < VICTIMS; w = w + 1) begin
+      if (clean_data && (clean_vic == w[VIC_W-1:0])) begin
+        pin_line_reg[w] <= line;
+        pin_way_reg[w]  <= clean_way;
       end
     end
   end
@@ -184,15 +195,19 @@ module jl2_req_book #(
   always @(*) begin
     pin_match_bits = {VICTIMS{1'b0}};
     pin_way_bits   = {WAYS{1'b0}};
-    for (v = 0; v < VICTIMS; v = v + 1) begin
-      pin_match_bits[v] = pin_valid_reg[v] && (pin_line_reg[v] == lookup_line);
-      if (pin_valid_reg[v] && (pin_line_reg[v][SET_W-1:0] == lookup_line[SET_W-1:0])) begin
-        pin_way_bits = pin_way_bits | ({{(WAYS - 1) {1'b0}}, 1'b1} << pin_way_reg[v]);
+    for (u = 0; u < VICTIMS; u = u + 1) begin
+      pin_match_bits[u] = pin_valid_reg[u] && (pin_line_reg[u] == lookup_line);
+      if (pin_valid_reg[u] && (pin_line_reg[u][SET_W-1:0] == lookup_line[SET_W-1:0])) begin
+        pin_way_bits = pin_way_bits | ({{(WAYS - 1) {1'b0}}, 1'b1} << pin_way_reg[u]);
       end
     end
   end
 
-  assign pin_match = pin_match_bits;
-  assign pin_ways  = pin_way_bits;
+  // A pin released by its victim slot frees a way of its set
+  assign pin_free     = vb_free_valid && pin_valid_reg[vb_free_idx];
+  assign pin_free_set = pin_line_reg[vb_free_idx][SET_W-1:0];
+
+  assign pin_match    = pin_match_bits;
+  assign pin_ways     = pin_way_bits;
 
 endmodule

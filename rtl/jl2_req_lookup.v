@@ -64,8 +64,8 @@ module jl2_req_lookup #(
     input [VICTIMS*LINE_W-1:0] vb_line_flat,
     input [           IQD-1:0] iq_valid_vec,
     input [    IQD*LINE_W-1:0] iq_line_flat,
-    input                      iq_drop_valid,
-    input [        LINE_W-1:0] iq_drop_line,
+    input                      p3_iq_drop,
+    input                      p3_silent,
 
     // results
     output                   lk_hit,
@@ -154,10 +154,12 @@ module jl2_req_lookup #(
     end
   end
 
-  // An apply whose entry was dropped by a newer grant leaves the line alone
+  // An apply whose entry was dropped by a newer grant leaves the line alone.
+  // Both lines a drop at P3 can name are compared before the queue compare
+  // at P3 has chosen between them.
   wire [LINE_W-1:0] apply_entry_line = iq_line_flat[apply_idx*LINE_W+:LINE_W];
-  assign apply_live = iq_valid_vec[apply_idx] && (apply_entry_line == line) &&
-      !(iq_drop_valid && (iq_drop_line == line));
+  wire dropped = p3_silent ? (p3_vb_line == line) : (p3_iq_drop && (p3_line == line));
+  assign apply_live = iq_valid_vec[apply_idx] && (apply_entry_line == line) && !dropped;
 
   assign vb_moving = (p3_vb_evict && (p3_vb_line == line)) || (p3_clean_data && (p3_line == line));
 

@@ -421,7 +421,6 @@ module jl2_req_pipe #(
   reg p3_park_tgt_valid_reg;
   reg [MSHR_W-1:0] p3_park_tgt_idx_reg;
 
-  wire [LINE_W-1:0] p0_line = p0_addr[PADDR_WIDTH-1:6];
   wire [LINE_W-1:0] p1_line = p1_addr_reg[PADDR_WIDTH-1:6];
   wire [LINE_W-1:0] p2_line = p2_addr_reg[PADDR_WIDTH-1:6];
   wire [LINE_W-1:0] p3_line = p3_addr_reg[PADDR_WIDTH-1:6];
@@ -434,10 +433,14 @@ module jl2_req_pipe #(
   localparam RQ_DEPTH = `JL2_REPLAY_DEPTH;
   wire [RQ_DEPTH*RQ_DEPTH-1:0] rq_older_flat;
   wire p3_parks = p3_valid_reg && (p3_class_reg == CLASS_CORE) && p3_park_reg;
-  wire p0_younger = sel_core || rq_older_flat[p0_slot*RQ_DEPTH+p3_slot_reg];
   wire p1_younger = rq_older_flat[p1_slot_reg*RQ_DEPTH+p3_slot_reg];
   wire p2_younger = rq_older_flat[p2_slot_reg*RQ_DEPTH+p3_slot_reg];
-  wire p0_behind = p3_parks && (p0_line == p3_line) && p0_younger;
+  // At P0 the line compare is made on each source before the grant, so the
+  // grant only selects a result.
+  wire core_same_line = (core_creq_addr[PADDR_WIDTH-1:6] == p3_line);
+  wire replay_same_line = (rq_iss_addr[PADDR_WIDTH-1:6] == p3_line) &&
+      rq_older_flat[rq_iss_idx*RQ_DEPTH+p3_slot_reg];
+  wire p0_behind = p3_parks && ((sel_core && core_same_line) || (sel_rq && replay_same_line));
   wire p1_behind = p1_behind_reg || (p3_parks && (p1_line == p3_line) && p1_younger) ||
       (!p1_replay_reg && rq_chk_wait);
   wire p2_behind = p2_behind_reg || (p3_parks && (p2_line == p3_line) && p2_younger);
@@ -465,7 +468,7 @@ module jl2_req_pipe #(
     p1_replay_reg    <= p0_replay;
     p1_token_reg     <= p0_token;
     p1_rsv_reg       <= p0_rsv;
-    p1_behind_reg    <= p0_behind && (p0_class == CLASS_CORE);
+    p1_behind_reg    <= p0_behind;
     p1_midx_reg      <= mshr_inst_idx;
     p1_ikind_reg     <= mshr_inst_kind;
     p1_iway_reg      <= mshr_inst_way;
@@ -540,6 +543,21 @@ module jl2_req_pipe #(
   wire [      ROW_W-1:0] row = (p3_tag_write_reg && (p3_set == p2_set)) ? p3_tag_row_reg :
       (p4_tag_write_reg && (p4_tag_set_reg == p2_set)) ? p4_tag_row_reg : tag_core_rd_row;
 
+  // A line evicted while an invalidation for it is queued leaves silently.
+  reg iq_victim_hit;
+
+  integer n3;
+  always @(*) begin
+    iq_victim_hit = 1'b0;
+    for (n3 = 0; n3 < IQD; n3 = n3 + 1) begin
+      if (iq_valid_vec[n3] && (iq_line_flat[n3*LINE_W+:LINE_W] == p3_vb_line_reg)) begin
+        iq_victim_hit = 1'b1;
+      end
+    end
+  end
+
+  wire p3_silent = p3_evict_reg && iq_victim_hit;
+
   wire clean_data_now = p3_valid_reg && (p3_class_reg == CLASS_INST) &&
       (p3_ikind_reg == `JL2_INST_CLEAN);
 
@@ -609,8 +627,8 @@ module jl2_req_pipe #(
       .vb_line_flat(vb_line_flat),
       .iq_valid_vec(iq_valid_vec),
       .iq_line_flat(iq_line_flat),
-      .iq_drop_valid(iq_drop_valid),
-      .iq_drop_line(iq_drop_line),
+      .p3_iq_drop(p3_valid_reg && p3_iq_drop_reg),
+      .p3_silent(p3_valid_reg && p3_silent),
       .lk_hit(lk_hit),
       .lk_idx(lk_idx),
       .lk_drain(lk_drain),
@@ -840,11 +858,12 @@ module jl2_req_pipe #(
     input [MSHR_W-1:0] retire_idx;
     input free_valid;
     input [VIC_W-1:0] free_idx;
+    input set_free;
     input iq_event;
     begin
       case (kind)
         WAIT_DRAIN, WAIT_RETIRE: event_hit = retire_valid && (retire_idx == widx[MSHR_W-1:0]);
-        WAIT_SET_FREE:           event_hit = retire_valid || free_valid;
+        WAIT_SET_FREE:           event_hit = set_free;
         WAIT_VICTIM:             event_hit = free_valid && (free_idx == widx[VIC_W-1:0]);
         WAIT_IQ:                 event_hit = iq_event;
         default:                 event_hit = 1'b0;
@@ -860,16 +879,27 @@ module jl2_req_pipe #(
   reg [MSHR_W-1:0] seen_retire_idx_reg;
   reg seen_free_valid_reg;
   reg [VIC_W-1:0] seen_free_idx_reg;
+  reg seen_set_free_reg;
   reg seen_iq_event_reg;
+
+  wire [SET_W-1:0] retire_set;
+  wire pin_free;
+  wire [SET_W-1:0] pin_free_set;
+  wire p2_set_free = (mshr_retire_valid && (retire_set == p2_set)) ||
+      (pin_free && (pin_free_set == p2_set));
+  wire p3_set_free = (mshr_retire_valid && (retire_set == p3_set)) ||
+      (pin_free && (pin_free_set == p3_set));
 
   always @(posedge clk) begin
     if (!rst_n) begin
       seen_retire_valid_reg <= 1'b0;
       seen_free_valid_reg   <= 1'b0;
+      seen_set_free_reg     <= 1'b0;
       seen_iq_event_reg     <= 1'b0;
     end else begin
       seen_retire_valid_reg <= mshr_retire_valid;
       seen_free_valid_reg   <= vb_free_valid;
+      seen_set_free_reg     <= p2_set_free;
       seen_iq_event_reg     <= iq_event_p3;
     end
   end
@@ -973,21 +1003,6 @@ module jl2_req_pipe #(
   // ==========================================================================
   // P3 actions
   // ==========================================================================
-  // A line evicted while an invalidation for it is queued leaves silently.
-  reg iq_victim_hit;
-
-  integer n3;
-  always @(*) begin
-    iq_victim_hit = 1'b0;
-    for (n3 = 0; n3 < IQD; n3 = n3 + 1) begin
-      if (iq_valid_vec[n3] && (iq_line_flat[n3*LINE_W+:LINE_W] == p3_vb_line_reg)) begin
-        iq_victim_hit = 1'b1;
-      end
-    end
-  end
-
-  wire p3_silent = p3_evict_reg && iq_victim_hit;
-
   // A new target whose MSHR retires under it parks for a plain retry
   wire join_lost = p3_tgt_join_reg && mshr_retire_valid && (mshr_retire_idx == p3_tgt_park_idx_reg);
   wire p3_event = event_hit(
@@ -997,6 +1012,7 @@ module jl2_req_pipe #(
       mshr_retire_idx,
       vb_free_valid,
       vb_free_idx,
+      p3_set_free,
       1'b0
   ) || event_hit(
       p3_park_kind_reg,
@@ -1005,6 +1021,7 @@ module jl2_req_pipe #(
       seen_retire_idx_reg,
       seen_free_valid_reg,
       seen_free_idx_reg,
+      seen_set_free_reg,
       seen_iq_event_reg
   );
 
@@ -1104,6 +1121,9 @@ module jl2_req_pipe #(
       .lookup_line  (p2_line),
       .lookup_clean (book_clean),
       .lookup_error (book_error),
+      .retire_set   (retire_set),
+      .pin_free     (pin_free),
+      .pin_free_set (pin_free_set),
       .clean_busy   (clean_busy),
       .pin_match    (pin_match),
       .pin_ways     (pin_ways)
@@ -1116,6 +1136,7 @@ module jl2_req_pipe #(
   wire fin_valid = p3_valid_reg && (p3_class_reg == CLASS_CORE);
 
   jl2_replay_q #(
+      .SET_W      (SET_W),
       .MSHRS      (MSHRS),
       .VICTIMS    (VICTIMS),
       .PADDR_WIDTH(PADDR_WIDTH)
@@ -1168,6 +1189,9 @@ module jl2_req_pipe #(
       .retire_idx    (mshr_retire_idx),
       .vb_free_valid (vb_free_valid),
       .vb_free_idx   (vb_free_idx),
+      .retire_set    (retire_set),
+      .pin_free      (pin_free),
+      .pin_free_set  (pin_free_set),
       .iq_event      (iq_event_p3),
       .mshr_avail    (|(mshr_free_vec & ~clean_busy)),
       .vic_avail     (|vb_free_vec),
