@@ -61,11 +61,14 @@ Unit                    Modules           Holds and does
 Core interface          jl2_core_if       Decode and checks, ERROR answers, two-entry input
                                           queue, response buffer (8) and port register,
                                           FENCE sequencing, line-loss notice register
-Request pipeline        jl2_req_pipe,     P0 arbitration and stage registers (jl2_req_pipe),
-                        jl2_req_decide,   P2 hit, state and resource decision
-                        jl2_req_data,     (jl2_req_decide), P4 data, merge and P5 push
-                        jl2_replay_q,     (jl2_req_data), replay queue with store data,
-                        jl2_amo_alu,      AMO ALU, PLRU array, LR reservation
+Request pipeline        jl2_req_pipe,     Stage registers and P3 actions, P0 arbitration,
+                        jl2_req_arb,      P2 lookups, P2 decision, LR reservation and
+                        jl2_req_lookup,   per-MSHR flags, P4 data and P5 push, replay
+                        jl2_req_decide,   queue with store data, AMO ALU, PLRU array
+                        jl2_req_book,     (section 4.1)
+                        jl2_req_data,
+                        jl2_replay_q,
+                        jl2_amo_alu,
                         jl2_plru
 Tag array               jl2_tag_array     Core and snoop tag copies, tag-clearing walk
 Data array              jl2_data_ctrl     Four data banks, data write buffer
@@ -210,10 +213,32 @@ P3     Tag and state write to both copies, MSHR and victim allocation,
        data bank read or install write, replay park, snoop and apply
        completion, line-loss notice, write-buffer kill
 P4     Read data with forwarding of the P5 merge and of the beat pushed
-       one cycle earlier, byte merge, load data to the core interface,
-       victim and snoop data handed over
-P5     AMO ALU, merged beat pushed into the data write buffer
+       one cycle earlier, byte merge, AMO ALU, load data to the core
+       interface, victim and snoop data handed over
+P5     Merged or AMO beat pushed into the data write buffer
 ====== =======================================================================
+
+The modules of the pipeline and their stages are listed below.
+
+=============== ========== ====================================================
+Module          Stages     Holds and does
+=============== ========== ====================================================
+jl2_req_pipe    P1 to P3   Stage registers, P1 reads, forwarding of the tag
+                           row, P3 outputs to the other units, same-line
+                           ordering of parked requests
+jl2_req_arb     P0         Grant order, ageing of install ops, response slot
+                           reservation, fields of the granted op
+jl2_req_lookup  P2         MSHR line compare with the P3 allocation and
+                           install forwarded, reserved ways, free MSHRs and
+                           victim slots, victim-buffer and queue compares,
+                           forwarded LR reservation
+jl2_req_decide  P2         Tag compare, state table, resource decision
+jl2_plru        P1, P2     PLRU array, victim walk, update on hit and install
+jl2_req_book    P3         LR reservation and hold, error and CLEAN flags per
+                           MSHR, CLEAN pins per victim slot
+jl2_req_data    P4, P5     Read forwarding, byte merge, AMO, responses, push
+jl2_replay_q    P0 to P3   Slots, wake events, reissue order, store data
+=============== ========== ====================================================
 
 An op must never act on tags that an older op still in flight has changed.
 It takes the newer row by forwarding every tag write made after its read,
@@ -285,8 +310,47 @@ The LR reservation is one line address and a valid bit. An LR sets it at the
 P3 where it performs, every SC clears it, and it is cleared by a snoop op or
 victim-buffer snoop that hits the line, by the line leaving the tags, and by
 reset. An SC without the reservation answers SC_FAIL at P3 and allocates
-nothing. The AMO ALU computes the nine RISC-V functions at 32 or 64 bits in
-P5.
+nothing. The AMO ALU computes the nine RISC-V functions at 32 or 64 bits at
+P4, on the beat after forwarding, and the result is registered for the push
+at P5. The response of an AMO carries the old beat.
+
+4.6 Stage timing
+----------------
+
+Each stage must fit the 2.78 ns clock at the ASAP7 slow corner. The logic
+is placed as listed below to keep the long paths short.
+
+============================= ================================================
+Path                          Arrangement
+============================= ================================================
+Core request to P1            The same-line check against a parking op is
+                              made on the core request and on the replay
+                              candidate before the grant, which only selects
+                              a result.
+Core request to slot counts   The core interface compares the free response
+                              slots against each possible reservation in
+                              advance. The P0 reservation selects one.
+Tag row to P3                 The hit vector is one-hot, so the hit way and
+                              state are an OR of the selected fields. The
+                              victim holds a line exactly when the PLRU found
+                              no invalid eligible way. The LR line is
+                              compared with every way before the victim is
+                              chosen.
+Queue drop at P3 to P2        An apply at P2 compares its line with both
+                              lines that a drop at P3 can name, the victim
+                              line and the op line, before the queue compare
+                              of P3 has chosen one.
+Wake events at P2             A retire, victim free or queue event seen in
+                              the P2 cycle is registered and matched against
+                              the wait kind at P3, with the events of the P3
+                              cycle.
+AMO result                    Computed at P4 and registered. P4 forwarding
+                              and the response take registered data only.
+                              The add and both compares share one
+                              parallel-prefix carry network design, because
+                              a 64-bit ripple carry alone is longer than the
+                              clock allows after the bank read.
+============================= ================================================
 
 5 Replay queue
 ==============
@@ -302,7 +366,8 @@ MSHR drain           The MSHR of its line installs (its targets reissue in
                      order, install class)
 MSHR retire          The MSHR of its line retires
 MSHR free            Any MSHR retires (the file was full)
-Set free             An MSHR holding a way of its set retires
+Set free             An MSHR holding a way of its set retires, or a CLEAN pin
+                     on a way of its set is released
 Victim line          The victim entry holding its line frees
 Victim slot          Any victim entry frees
 Invalidation queue   The queued entry of its line is applied
@@ -504,7 +569,25 @@ t+5         ``s_core_rsp_valid`` high with the first beat, when the response
 
 Loads, full and partial stores, stores to E lines and AMOs all pass P0 to P3
 at one per cycle. A store reads its beat at P3, merges at P4 and pushes the
-whole beat at P5. A younger access to the same beat takes the P5 result, or
+whole beat at P5. An AMO computes its result at P4 and pushes it at P5.
+
+The timing of a store or AMO hit is listed below, with cycle *t* again the
+P0 grant.
+
+===== ===== ==================================================================
+Cycle Stage Work
+===== ===== ==================================================================
+t     P0    Granted while ``wb_hold`` is low
+t+1   P1    Core tag read, PLRU read
+t+2   P2    Hit on an E or M line, decision, E changed to M in the tag row
+t+3   P3    Bank read of the beat, store data read from the replay slot,
+            tag write
+t+4   P4    Beat with forwarding, byte merge or AMO ALU, response handed to
+            the core interface (the old beat for an AMO)
+t+5   P5    Registered beat pushed into the write buffer and forwarded to
+            an op at P4 of the same {set, way}
+t+6         Pushed beat forwarded once more from its register
+===== ===== ================================================================== A younger access to the same beat takes the P5 result, or
 the beat pushed one cycle earlier, at P4, so dependent stores and AMOs run
 back to back. Ops that push are held at P0 only while ``wb_hold`` is high.
 
