@@ -346,10 +346,10 @@ Wake events at P2             A retire, victim free or queue event seen in
                               cycle.
 AMO result                    Computed at P4 and registered. P4 forwarding
                               and the response take registered data only.
-                              The add and both compares share one
-                              parallel-prefix carry network design, because
-                              a 64-bit ripple carry alone is longer than the
-                              clock allows after the bank read.
+                              The add and both compares use a
+                              parallel-prefix carry network, so their depth
+                              after the bank read grows with the logarithm
+                              of the width.
 ============================= ================================================
 
 5 Replay queue

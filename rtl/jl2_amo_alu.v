@@ -36,8 +36,8 @@ module jl2_amo_alu (
   // --------------------------------------------------------------------------
   // Compute
   // --------------------------------------------------------------------------
-  // The add and both compares use a Kogge-Stone carry network. A ripple
-  // carry over 64 bits alone takes most of the clock at the slow corner.
+  // The add and both compares use a Kogge-Stone carry network, because the
+  // ALU now follows the bank read in the same cycle.
   function automatic [WORD_BITS:0] prefix_add;
     input [WORD_BITS-1:0] x;
     input [WORD_BITS-1:0] y;
