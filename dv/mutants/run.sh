@@ -9,7 +9,8 @@
 # The run fails when a row recorded as killed survives, when a mutant can
 # not be applied or built, or when a row has no recorded result. Rows
 # recorded as survived are reported and do not fail the run, because each
-# stands in the known-issues list of the README.
+# stands in the known-issues list of the README. Rows recorded as gone lost
+# their line in a later change of the design and are not run.
 set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
@@ -17,7 +18,8 @@ out=build/mutants
 jobs=${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}
 mkdir -p "$out"
 ids=("$@")
-[ ${#ids[@]} -eq 0 ] && mapfile -t ids < <(awk -F'\t' 'NR > 1 {print $1}' "$table")
+# Rows whose line is gone from the design stay in the table as history
+[ ${#ids[@]} -eq 0 ] && mapfile -t ids < <(awk -F'\t' 'NR > 1 && $7 != "gone" {print $1}' "$table")
 
 # Mutant copies are built without C++ optimization, which halves the build
 # time and costs a few seconds of simulation.
