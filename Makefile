@@ -116,4 +116,5 @@ clean:
 -include model/model.mk
 include dv/regress.mk
 include dv/formal/formal.mk
+include syn/syn.mk
 include dv/coverage.mk
