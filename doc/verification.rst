@@ -810,15 +810,16 @@ from 396,539 states to 126,990.
 11.2 Coverage
 -------------
 
-``make coverage`` was run with ``COV_CONFIGS="one small"`` on the test lists
-as they stood before ``dv/tests/maint.list``, ``param.list`` and the fence
-tests were added, because the
-coverage builds of the multi-cache configurations had not finished
-compiling on the loaded host (one of them was stopped once by the
-out-of-memory killer). The figures below therefore cover the 80 runs of the
-test lists on the builds one and small, all of which passed. They do not
-cover the system tests, the review tests on two and four caches, or the
-later lists. The RTL was the same as it is now.
+``make coverage`` was run once with ``COV_CONFIGS="one small"``, on the RTL
+and test lists of commit 77de1f5, because the coverage builds of the
+multi-cache configurations had not finished compiling on the loaded host
+(one of them was stopped once by the out-of-memory killer). The figures
+below therefore cover the 80 runs of the test lists on the builds one and
+small, all of which passed. They do not cover the system tests, the review
+tests on two and four caches, or the lists added later
+(``dv/tests/maint.list``, ``param.list`` and the fence tests). The RTL has
+changed since that commit, so a full run of ``make coverage`` is still
+needed for figures of the current design.
 
 ============== ===================== ======== =========
 Measure        Covered               Figure   Target
