@@ -146,22 +146,27 @@ The coherence protocol and the request pipeline are checked by two Murphi
 models in ``model/``. ``make model`` (from ``model/model.mk``) installs the
 rumur package when it is missing, generates C for each run into
 ``build/model/``, compiles it with ``cc -O2 -mcx16 -pthread`` and runs the
-verifiers. A run fails when the verifier reports a broken invariant, an
-assertion, an error or a deadlock, or when it has not finished after
-MODEL_TIMEOUT seconds (900 by default).
+verifiers one after the other on three threads (MODEL_THREADS). A run fails
+when the verifier reports a broken invariant, an assertion, an error or a
+deadlock, or when it has not finished after MODEL_TIMEOUT seconds (900 by
+default). Each run prints its states, its wall time and its CPU time.
 
 The protocol model (``model/jl2_protocol.m``) holds up to three caches, two
 line addresses and the home with its directory. Every cache line carries its
 MOESI state, a queued invalidation with its fence mark, one MSHR, one victim
-entry and an inbound snoop. The request link of each cache is ordered and
-holds two messages. The home serves the oldest request of a line once the
-line has no open transaction, and requests for other lines may pass it. The
+entry and an inbound snoop. The request link of each cache holds two
+messages and keeps them in order per line. The home serves the oldest
+request of a line once the line has no open transaction, and requests for
+other lines may pass it, so their order across lines is not stored. The
 response and data links are drained on arrival, and snoops meet the cache in
 any later state. The model follows the requirements on the home of the
 interface specification (section 6.5), and a message that a state does not
 expect stops the run. Data is one flag per copy, set while the copy holds
-the last write, so two values catch any stale read. The properties are
-listed below.
+the last write, so two values catch any stale read. Caches and lines are
+scalarsets, so rumur reduces states that differ only by a renaming of
+caches or lines. The properties of one line are asserted in one pass over
+the caches and a failure names its property. The properties are listed
+below.
 
 ================== ==========================================================
 Property           Statement
@@ -207,40 +212,60 @@ Progress           Once the core and the home stop sending work, some
                    cycles
 ================== ==========================================================
 
-The four runs of ``make model`` are listed below with the states explored
-and the verifier run times of two runs of ``make model`` on a shared 8-core
-host, which are upper bounds. Generating and compiling the verifiers takes
-about two minutes more. Every run uses an invalidation queue of one entry,
-and the protocol runs two request credits, so both the early acknowledge
-and the apply of a snoop op on a full queue occur. Every run passed.
+Three constants of the protocol model merge steps that no other agent can
+observe, and the full-size run sets them. With SPLIT_ACKS 0 the CompAck is
+sent in the step of its grant and the Writeback data in the step of its
+WbAck. The home holds the line until then and sends no snoop for it, so
+only the requester could act in between, and its line is not free until
+the CompAck. With STORE_AT_GRANT 0 a store miss is modelled as a
+PREFETCH_W followed by a store hit, which may come at once. With FENCE_MODEL
+0 no FENCE is issued. A fence only holds back core ops and applies queued
+entries, which are applied at any time anyway, so it removes behaviour and
+adds none. The smaller runs keep all three steps.
 
-============= ======== ====================== ================ ========= ============
-Run           Model    Size                   Checks           States    Time
-============= ======== ====================== ================ ========= ============
-protocol_line protocol 3 caches, 1 line, 3    all properties,  72,964    3 to 6 s
-                       open at once           deadlock
-protocol_pair protocol 2 caches, 2 lines, 2   all properties,  396,539   20 to 36 s
-                       open at once           deadlock
-protocol      protocol 3 caches, 2 lines, 1   all properties   627,830   65 to 93 s
-                       open at once           except deadlock
-pipeline      pipeline 1 set of 1 way, 2      all properties   2,941,384 179 to 266 s
-                       lines, 1 MSHR, 1
-                       victim, 2 replay
-                       slots, 1 queue entry
-============= ======== ====================== ================ ========= ============
+The four runs of ``make model`` are listed below. Every run uses an
+invalidation queue of one entry and two request credits, so both the early
+acknowledge and the apply of a snoop op on a full queue occur, and two
+requests for one line (an EvictClean and the next miss) can meet in a link.
+Every run checks every property of its model, including the deadlock
+check. The states and times are those of the runs listed in section 11.1.
 
-With the deadlock check the run of three caches and two lines has
-1,253,667 states and took 565 s on the loaded host, so that check was
-cut from it.
+============= ======== ================================ ========= ==========
+Run           Model    Size                             States    Time
+============= ======== ================================ ========= ==========
+protocol_line protocol 3 caches, 1 line, 3 open at once 72,964    5 s
+protocol_pair protocol 2 caches, 2 lines, 2 open at     324,993   30 s
+                       once
+protocol      protocol 3 caches, 2 lines, 2 open at     4,418,602 680 s
+                       once, merged steps, no FENCE
+pipeline      pipeline 1 set of 1 way, 2 lines, 1 MSHR, 2,941,384 675 s
+                       1 victim, 2 replay slots, 1
+                       queue entry
+============= ======== ================================ ========= ==========
+
+The run of three caches and two lines allows two misses, victims or CLEANs
+open at once over all caches and lines, out of six possible. Without that
+limit the run did not finish. With merged steps it had explored 2.0 million
+states after 707 s, and with the per-line request order and exhaustive
+symmetry reduction 0.4 million after 299 s, in both cases with the queue of
+unexplored states still growing. Two open at once is therefore the largest
+limit that passes, and a limit of three was not run. The run took 680 s on
+the shared host (load average above 30 on 8 cores), which is more than the
+five-minute budget of a model run. It used 520 s of CPU time, so three free
+cores finish it in about three minutes. It was kept because it is the only
+run that puts three caches on two lines with transactions in flight at
+once. The pipeline run, unchanged, also took 675 s on three threads at that
+load, against 179 to 266 s on eight threads before.
 
 The protocol model leaves out data values beyond one freshness flag per
 copy, beats, LR/SC and the LR hold of CompAck, AMO (covered by the store
 path), ERROR responses, the delay of the response and data links, and the
-credits of the inbound links, which never run out at two lines. Three
-misses open at once with two lines, and the deadlock check at three caches
-with two lines, were cut to keep each run under five minutes. They are
-covered in part by protocol_line (three caches racing on one line) and
-protocol_pair (two lines sharing links, queue and fence).
+credits of the inbound links, which never run out at two lines. The run of
+three caches and two lines also leaves out three or more transactions open
+at once, FENCE, the store performed with the grant, and the separate
+CompAck and Writeback data steps. Three transactions on one line are
+covered by protocol_line, and the fence and the separate steps by
+protocol_line and protocol_pair.
 
 The pipeline model leaves out P4 and P5, data, the data write buffer, byte
 merge, AMO and LR, the core interface queue, response backpressure and
@@ -248,7 +273,166 @@ FENCE, the ageing of install ops and queue entries, CLEAN and INVAL, and
 more than one way, because two lines in two ways never evict. With one way
 the second MSHR can never reserve a way, so the file has one entry.
 
-6 Checkers
+6 Formal proofs
+===============
+
+The SymbiYosys harness in ``dv/formal/`` instantiates two ``jl2_top`` beside
+a home node for two lines (``jl2_fv_home.sv``), with the parameters listed
+below. Every free choice of the cores and the home is an input of
+``jl2_fv_top``, so the solver picks it anew in every cycle.
+
+=============== ===== ==========================================
+Parameter       Value Note
+=============== ===== ==========================================
+``CAPACITY``    256   Two sets
+``WAYS``        2
+``MSHRS``       2
+``IQ_DEPTH``    2
+``VICTIMS``     2     Lowest value of the range
+``SNOOP_DEPTH`` 2     Lowest value of the range
+``PADDR_WIDTH`` 32    Lowest value of the range
+=============== ===== ==========================================
+
+Each core (``jl2_fv_core.sv``) offers any operation code, size, AMO function
+and byte mask on either line with a free offset, holds a refused request
+unchanged, and reuses an ID only after the last transfer of its response.
+IDs are limited to four, so at most four requests of one core are
+outstanding. Response ready is free. The second line sits in the set of the
+first or in the other set, chosen during reset. Store and grant data are two
+free bits repeated across the beat, and no property reads data. The APB port
+is idle.
+
+The home keeps the rules of section 6.5 of the interface specification. It
+queues up to two messages per cache on each outbound link, lends credits
+only against free queue slots and takes queue heads at free times. Requests
+of one cache are served in arrival order, one transaction per line. Snoops
+go only to listed caches, grants follow rule 4 (a ReadShared with no other
+holder is granted S or E freely), every Writeback gets one WbAck, and
+Writeback data in state I or from a cache that no longer owns the line is
+dropped. On an idle line the home may also probe a listed cache with either
+snoop. Every message toward a cache waits for a credit and a free choice,
+and the two grant beats come in either order. A message the home does not
+expect sets ``home_error``, which the harness check ``a_home_rules`` holds
+low together with a check that every line sent is one of the two.
+
+The properties are listed below. Each is one expression over registered
+state, with helper registers in the harness where it spans cycles, and each
+is checked from the end of the reset walk of both caches, because the tags
+hold no lines before it.
+
+================ ================= ==================================================
+Property         Assertion         Statement
+================ ================= ==================================================
+Single ownership a_single_owner    Per line, at most one cache in E, O or M, and no
+                                   S beside E or M. The state of a cache is that of
+                                   its core tag copy, else that of a victim entry
+                                   that answers snoops, and I while an
+                                   invalidation of the line is queued. Within one
+                                   cache no line is in two ways, or in the tags
+                                   and a victim entry at once
+Dirty data once  a_dirty_once      Memory is stale from the first M or O copy (tags
+                                   or victim entry) until the home writes it.
+                                   Dropped: a stale line that is quiet (no home
+                                   transaction, queued message, MSHR, victim or
+                                   snoop entry names it) still has an M or O copy.
+                                   Twice: the home never writes memory that is
+                                   current, dirty Writeback data never comes from a
+                                   cache that no longer owns the line, and two
+                                   caches never hold M or O at once
+Queued silence   a_queued_silent   No request, CompAck or Writeback data for a line
+                                   that was queued for invalidation in the cycle
+                                   before
+Retire bound     a_retire_bound    An MSHR whose grant is complete retires or sends
+                                   its next request within 133 counted cycles
+                                   (section 6.2 of the interface specification)
+================ ================= ==================================================
+
+Each property was seen to fail on a deliberately broken copy of the RTL (of
+the checker, for the retire bound) in a random simulation of the harness
+with Verilator (20,000 cycles per seed),
+while the unchanged RTL passed on ten seeds. The broken copies are listed
+below. With the EvictClean fault two of the three runs stopped making
+requests before a dirty line fell quiet, so nothing was checked there.
+
+================ ====================================================== =========
+Property         Broken copy                                            Caught on
+================ ====================================================== =========
+Single ownership A SnpShared leaves an E line in E                      3 of 3
+                                                                        seeds
+Dirty data once  A dirty victim sends EvictClean instead of Writeback   1 of 3
+                                                                        seeds
+Queued silence   The MSHR request ignores the invalidation queue        3 of 3
+                                                                        seeds
+Retire bound     A copy of jl2_retire_chk with the bound set to 3       3 of 3
+                                                                        seeds
+================ ====================================================== =========
+
+``make formal`` reads the harness once with Yosys, then runs the jobs of
+``dv/formal/jl2_fv.sby`` one after another, each limited to 540 s (pdr jobs
+to 480 s), and prints one result line per property. A property is proved by
+k-induction (smtbmc with yices) or by abc pdr. A bounded result means that
+no failure exists within that many cycles after reset, which is not a
+proof. The results below were recorded on an 8-core host with a load
+average near 40. The induction jobs of single ownership, dirty data and the
+retire bound were limited to 480 s, elaboration included.
+
+================ ============================ ====================== =====================
+Property         k-induction                  abc pdr                Result
+================ ============================ ====================== =====================
+Single ownership Base case passed to depth    Did not run, the AIGER Bounded to depth 20
+                 20, induction undecided at   export stopped on x
+                 length 11 when time ran out  bits
+Dirty data once  Base case passed to depth    Did not run, same      Bounded to depth 23
+                 23, induction undecided at   export error
+                 length 11
+Queued silence   Proved, depth 6 (the         Not needed             Proved
+                 induction holds at length 3)
+Retire bound     Base case passed to depth    Not run                Bounded to depth 28
+                 28, induction undecided at
+                 length 12
+================ ============================ ====================== =====================
+
+The first grant reaches a cache about 12 cycles after reset, so a depth of
+20 to 28 covers one or two transactions per line with their snoops. The
+retire bound counts 133 cycles, so no violation of it can appear within
+that depth, and its bounded result checks nothing beyond the counter.
+Single ownership and dirty data need invariants over the MSHR, victim,
+snoop queue and pipeline state to become inductive, and those were not
+written. The second attempt with abc pdr did not start, because the AIGER
+export found x bits that ``setundef -anyseq`` in the job script did not
+remove, so the induction above is the only attempt that ran. The pdr jobs of dirty
+data and the retire bound were not started in the recorded session, so the
+results script lists those two properties as missing. The harness check of
+the home rules ran without a failure to depth 21, when its time ran out.
+
+The cover job reached an accepted core request (step 6), a core response
+(step 8), a fabric request (step 10) and a grant beat (step 13) before its
+540 s ran out at step 24. An M grant, a memory write, a queued invalidation
+and dirty snoop data were not reached in that time. An earlier and longer
+run of the same covers reached the queued invalidation at step 26. The
+random run of the harness (``make formal-sim``, ten seeds of 20,000
+cycles) passed every seed with about 1,250 fabric requests and 230 memory
+writes each. Its longest retire wait was 70 counted cycles, against the
+bound of 133.
+
+The same properties run in simulation as listed below.
+
+================ ==============================================================
+Property         Verilator check
+================ ==============================================================
+Single ownership The ownership check of the reference model, fed by
+                 jl2_coh_chk, jl2_sys_vb_chk and jl2_sys_iq_chk, with the same
+                 state per cache and the same three rules
+Dirty data once  None. jl2_top_chk checks dirty data at the ports only: no
+                 EvictClean, clean SnpResp or Writeback data in state I for a
+                 line it saw made dirty, and no dirty Writeback data from a
+                 cache that gave the line away
+Queued silence   The three assertions of jl2_sys_iq_chk, on the same messages
+                 against the queue of the cycle before
+Retire bound     jl2_retire_chk, the same module the harness reads
+================ ==============================================================
+
+7 Checkers
 ==========
 
 The bound checkers in ``dv/checkers/`` are compiled into all testbench
@@ -259,9 +443,10 @@ Checker            Bound to       Checks
 ================== ============== ==========================================================
 jl2_top_chk        jl2_top        Valid/ready stability, known values on valid outputs,
                                   credits on every link, one response per request ID,
-                                  ownership seen at the ports, the retire bound (48 cycles
-                                  from the last fill beat to CompAck, stalls excluded) and a
-                                  watchdog on every request, transaction and snoop
+                                  ownership seen at the ports, CompAck within 51 + 9 ×
+                                  MSHRS cycles of the last fill beat (64 more after an LR,
+                                  stalls excluded) and a watchdog on every request,
+                                  transaction and snoop
 jl2_core_if_chk    jl2_core_if    Ready low in reset, in the walk and behind a FENCE, the
                                   input queue bound, no FENCE or ERROR passed to the
                                   pipeline, response slots reserved before use, responses
@@ -301,9 +486,11 @@ jl2_sys_iq_chk     jl2_inv_queue  No message for a queued line, and a mirror of 
                                   for the ownership check
 jl2_sys_vb_chk     jl2_victim_buf Mirror of the victim buffer for the ownership check
 jl2_coh_chk        jl2_tag_array  Mirror of the core tag copy for the ownership check
+jl2_retire_chk     jl2_top        The MSHR retire bound of the interface specification
+                                  (section 6.2), also read by the formal harness
 ================== ============== ==========================================================
 
-7 Tests
+8 Tests
 =======
 
 Each test prints ``PASS <name>`` or ``FAIL <name>``. The directed tests of
@@ -553,15 +740,13 @@ At the end every line is compared between every cache and the home
 directory, then taken by INVAL from cache 0, and the memory of each line is
 checked against the reference model with every cache holding it in I.
 
-Tests of each cover point and of the formal properties are not yet written.
+Tests of each cover point are not yet written.
 
-8 Cover points
+9 Cover points
 ==============
 
 The cover points below exist as ``cover property`` statements in the bound
-checkers. Coverage is not yet collected, and the cover points of the
-protocol cases (each row of the snoop lookup, each case of requests that
-meet, each error type, each reset case) are not yet written.
+checkers and run with every test.
 
 ================== ================== ======================================================
 Cover point        Checker            Event
@@ -576,30 +761,69 @@ c_install_write    jl2_req_pipe_chk   An install writes the banks
 c_irq              jl2_regs_chk       irq is raised
 ================== ================== ======================================================
 
-9 Running
-=========
+The covergroups below are bound modules in ``dv/coverage/`` and are compiled
+only into the coverage builds of ``make coverage``. They are sampled on the
+clock and read back from the coverage data file, because ``get_coverage()``
+returns 0 in Verilator. The crosses are plain crosses of all bins.
+
+================ ============== ===========================================================
+Covergroup       Bound to       Bins
+================ ============== ===========================================================
+cg_pipe_op       jl2_req_pipe   Every op at P2 (LOAD, STORE, AMO, LR, SC, PREFETCH_W, CLEAN,
+                                INVAL, SnpShared, SnpInv, queue apply) crossed with the
+                                line state found (I, S, E, O, M)
+cg_snoop_lookup  jl2_snoop      Where the lookup found the line (nowhere, queued, tags in S,
+                                E, O or M, victim buffer in S, E, O or M) crossed with the
+                                snoop kind, and the action (answer, early acknowledge, pipe
+                                op, victim buffer, retry)
+cg_occupancy     jl2_regs       MSHRs and victim buffer empty and full
+cg_error         jl2_regs       Each of the six protocol error types, from any source
+cg_inv_queue     jl2_inv_queue  Queue full, fence mark pending, and both at once (builds
+                                with IQ_DEPTH above 0)
+cg_replay_q      jl2_replay_q   No free replay slot
+cg_home_response jl2_top        UpgradeGrant in E, UpgradeGrant in M, WbAck
+cg_home_data     jl2_top        Grant data in S, E and M, beats 0 and 1
+cg_home_snoop    jl2_top        SnpShared and SnpInv
+================ ============== ===========================================================
+
+Some cross bins cannot occur by design. A SnpShared that finds S is
+answered at the lookup and never becomes a pipe op, and a queue entry is
+dropped when its line is granted again, so an apply never finds E, O or M.
+
+10 Running
+==========
 
 The make targets are listed below. The CI script (``.ci/run``) runs ``make
 lint``, ``make test`` and ``make elab`` from a clean clone, and the Murphi
 models run outside CI.
 
-================ ============================================================
-Target           Runs
-================ ============================================================
-``make lint``    Verilator ``--lint-only -Wall`` and slang on the builds
-                 default, small, large, layout and formal
-``make test``    Builds all testbench configurations with Verilator
-                 (assertions on, random initial values) and runs each entry
-                 of the test lists with its seeds. Lists named
-                 ``*_long.list`` are left out. Known failures are listed in
-                 ``dv/tests/known_failures.txt``
-``make elab``    Yosys reads the default and formal builds and fails on any
-                 latch, combinational loop, undriven or multiply driven net
-``make model``   The four Murphi runs of section 5 with rumur, outside CI
-``make regress`` Builds the configurations named in ``dv/tests/*_long.list``
-                 and runs their seeds, three at a time (REGRESS_JOBS),
-                 outside CI. The results go to ``build/regress``
-================ ============================================================
+================== ============================================================
+Target             Runs
+================== ============================================================
+``make lint``      Verilator ``--lint-only -Wall`` and slang on the builds
+                   default, small, large, layout and formal
+``make test``      Builds all testbench configurations with Verilator
+                   (assertions on, random initial values) and runs each entry
+                   of the test lists with its seeds. Lists named
+                   ``*_long.list`` are left out. Known failures are listed in
+                   ``dv/tests/known_failures.txt``
+``make elab``      Yosys reads the default and formal builds and fails on any
+                   latch, combinational loop, undriven or multiply driven net
+``make model``     The four Murphi runs of section 5 with rumur, outside CI
+``make formal``    The SymbiYosys jobs of section 6 one after another, outside
+                   CI, then one result line per property. Fails unless every
+                   property is proved
+``make coverage``  The test lists of ``make test`` on coverage builds (line,
+                   branch and covergroup points), outside CI. It prints the RTL
+                   line and branch figures and the cover points hit and missed,
+                   writes the details to ``build/cov/report.txt``, and fails
+                   below 90% of RTL lines or branches or when a run leaves no
+                   data. COV_JOBS (3) bounds the parallel jobs and COV_CONFIGS
+                   limits the runs to the named builds
+``make regress``   Builds the configurations named in ``dv/tests/*_long.list``
+                   and runs their seeds, three at a time (REGRESS_JOBS),
+                   outside CI. The results go to ``build/regress``
+================== ============================================================
 
 The random tests of several caches run in both places, as listed below
 (``dv/tests/param.list``, ``dv/ref/tests.list`` and
@@ -622,13 +846,13 @@ A failing regression seed is listed in ``dv/tests/known_failures.txt`` as
 ``<build>/<test>/<seed>`` until its cause is fixed, so that one seed does
 not hide failures of the other seeds of the same test.
 
-10 Results
+11 Results
 ==========
 
 The performance tests below were run from the testbench that ``make test``
-builds (build one, seed 1), and printed these figures. ``make model`` passed
-all four runs, with the states and times of section 5. No complete run of
-``make test``, ``make lint`` or ``make elab`` is recorded here yet.
+builds (build one, seed 1), and printed these figures. The results of
+``make formal`` are in section 6. No complete run of ``make test``,
+``make lint`` or ``make elab`` is recorded here yet.
 
 ================= ========================================= =================
 Test              Figure                                    Target
@@ -639,6 +863,107 @@ hit_rate          1.000 access per cycle for loads, full    1 per cycle
 miss_bw           11.25 bytes per cycle                     11 at least
 snoop_bound       9 cycles at most over 96 snoops           20 at most
 ================= ========================================= =================
+
+11.1 Murphi models
+------------------
+
+``make model`` passed every run with no error and no deadlock, with the
+states and times below. Wall times were taken on the shared 8-core host at
+load averages above 30, so they are upper bounds. Generating and compiling
+the four verifiers took 42 minutes more on that host.
+
+============= ========= ======== ========
+Run           States    Wall     CPU
+============= ========= ======== ========
+protocol_line 72,964    5 s      3 s
+protocol_pair 324,993   30 s     21 s
+protocol      4,418,602 680 s    520 s
+pipeline      2,941,384 675 s    746 s
+============= ========= ======== ========
+
+Keeping the request order per line only took protocol_pair from 396,539
+states to 324,993, and the one-pass property check halved the time per
+state. The merged steps of the full-size run take the same two-cache run
+from 396,539 states to 126,990.
+
+11.2 Coverage
+-------------
+
+``make coverage`` was run once with ``COV_CONFIGS="one small"``, on the RTL
+and test lists of commit 77de1f5, because the coverage builds of the
+multi-cache configurations had not finished compiling on the loaded host
+(one of them was stopped once by the out-of-memory killer). The figures
+below therefore cover the 80 runs of the test lists on the builds one and
+small, all of which passed. They do not cover the system tests, the review
+tests on two and four caches, or the lists added later
+(``dv/tests/maint.list``, ``param.list`` and the fence tests). The RTL has
+changed since that commit, so a full run of ``make coverage`` is still
+needed for figures of the current design.
+
+============== ===================== ======== =========
+Measure        Covered               Figure   Target
+============== ===================== ======== =========
+RTL lines      2,097 of 2,189        95.8%    90%
+RTL branches   755 of 820            92.1%    90%
+Cover points   91 of 132 bins hit
+============== ===================== ======== =========
+
+The RTL lines and branches not reached are grouped below with the reason
+or the tests that exercise them by their description in section 8. Those
+tests were not in the run, so their effect on the figures is not measured.
+
+======================== ===================================================
+Area                     Reason or test that would reach it
+======================== ===================================================
+Core ops that meet a     Two or more caches are needed. The review and
+miss on their line       system tests on two and four caches (rand_4c,
+(``jl2_req_decide``: a   rand_2c, sys_store_merge_rs, sys_three_targets)
+target rejoining after   reach them and were not in the run.
+an install, a merge into
+an MSHR that ended in
+error, a retiring MSHR)
+PREFETCH_W and CLEAN on  A shared line needs a second cache
+shared lines, CLEAN of   (sys_upgrade_race, sys_clean_cross_shared).
+an O line, LR installs
+Snoop races              A snoop op that finds no line (redo), a snoop
+(``jl2_snoop`` retry and lookup retried while its S line moves to the
+redo, victim buffer      victim buffer, and SnpInv on E and S victims
+snoops of S and E        need the tiny build (model_iq_victim_race,
+lines)                   rand_2c).
+MSHR and victim buffer   Error answers of a merged target
+error paths              (``jl2_mshr_entry``, ``jl2_mshr``) and victim
+                         buffer data timing against a late WbAck need the
+                         error injection tests of the later lists.
+Inbound error types      IN_OVF and BAD_STATE are injected by err_ovf and
+(``jl2_fabric_if``)      err_mshr_targets of ``dv/tests/maint.list``. No
+                         test injects UPG_LOST. A new test that sends an
+                         UpgradeGrant for a line already taken by a SnpInv
+                         would reach it.
+Invalidation queue       The fence mark path needs a queued entry on a
+marking                  multi-cache build (fence_mp on two).
+======================== ===================================================
+
+The cover points missed in this run are listed below. The by-design bins
+of section 9 are among them.
+
+===================================== =====================================
+Cover points                          Reason
+===================================== =====================================
+cg_pipe_op snp_shared x S, apply x    Cannot occur by design (section 9)
+E, O, M
+cg_pipe_op snp_* x I, LR, SC, AMO,    Need a second cache to share the line
+PREFETCH_W, CLEAN and INVAL on S or O or race a snoop with the op
+lines
+cg_snoop_lookup queued, victim S and  Need the multi-cache builds
+E, retry
+cg_home_data S and M                  A single cache is never granted S or
+                                      M by the home
+cg_inv_queue marked                   Needs fence_mp on two caches
+cg_error in_ovf, bad_state, upg_lost  See the inbound error types above
+===================================== =====================================
+
+11.3 Parameter range
+--------------------
 
 The snoop bound and the message-passing test were also run at the ends of
 MSHRS and IQ_DEPTH, seed 1, with the figures below. The current fence_mp
@@ -655,7 +980,7 @@ fence_mp    small  2000 iterations, no reordering (IQ_DEPTH 0)  none allowed
 fence_mp    iq1    2000 iterations, no reordering (IQ_DEPTH 1)  none allowed
 =========== ====== ============================================ =================
 
-The parameter tests of section 7 passed on one, small, large, sets64 and
+The parameter tests of section 8 passed on one, small, large, sets64 and
 sets4k with seed 1 and printed the figures below.
 
 =========== ============= ==================================================
@@ -683,6 +1008,9 @@ addr_top    large, sets64 Lines 2^45 apart kept apart at PADDR_WIDTH 52
 Each parameter test was also run once against a copy of the RTL with one
 deliberate fault (rows 50 to 55 of ``dv/mutants/mutants.tsv``), and failed
 every time.
+
+11.4 Regression
+---------------
 
 The seeds of ``dv/tests/rand_long.list`` were run once on builds of this
 revision of the random test. All 105 passed, as listed below, so no seed is

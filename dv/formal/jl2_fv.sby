@@ -2,26 +2,27 @@
 # jl2_fv.sby : proof and cover jobs of the formal harness
 # ============================================================================
 [tasks]
-own_ind     own     ind
+own_ind     own     ind deep
 own_pdr     own     pdr
-dirty_ind   dirty   ind
+dirty_ind   dirty   ind deep
 dirty_pdr   dirty   pdr
-queued_ind  queued  ind
+queued_ind  queued  ind short
 queued_pdr  queued  pdr
-retire_ind  retire  ind
+retire_ind  retire  ind deep
 retire_pdr  retire  pdr
-home_bmc    home    bmc
+home_bmc    home    bmc deep
 reach       cover
 
 [options]
 ind:    mode prove
-ind:    depth 20
 pdr:    mode prove
 bmc:    mode bmc
-bmc:    depth 20
 cover:  mode cover
+deep:   depth 40
+short:  depth 6
 cover:  depth 30
-timeout 900
+~pdr:   timeout 540
+pdr:    timeout 480
 multiclock off
 
 [engines]
@@ -31,20 +32,15 @@ bmc:    smtbmc yices
 cover:  smtbmc yices
 
 [script]
-own:    read_slang -D FV_OWN    --top jl2_fv_top -f rtl/jl2_sim.f -D FORMAL jl2_retire_chk.sv jl2_fv_home.sv jl2_fv_core.sv jl2_fv_top.sv
-dirty:  read_slang -D FV_DIRTY  --top jl2_fv_top -f rtl/jl2_sim.f -D FORMAL jl2_retire_chk.sv jl2_fv_home.sv jl2_fv_core.sv jl2_fv_top.sv
-queued: read_slang -D FV_QUEUED --top jl2_fv_top -f rtl/jl2_sim.f -D FORMAL jl2_retire_chk.sv jl2_fv_home.sv jl2_fv_core.sv jl2_fv_top.sv
-retire: read_slang -D FV_RETIRE --top jl2_fv_top -f rtl/jl2_sim.f -D FORMAL jl2_retire_chk.sv jl2_fv_home.sv jl2_fv_core.sv jl2_fv_top.sv
-home:   read_slang -D FV_HOME   --top jl2_fv_top -f rtl/jl2_sim.f -D FORMAL jl2_retire_chk.sv jl2_fv_home.sv jl2_fv_core.sv jl2_fv_top.sv
-cover:  read_slang -D FV_COVER  --top jl2_fv_top -f rtl/jl2_sim.f -D FORMAL jl2_retire_chk.sv jl2_fv_home.sv jl2_fv_core.sv jl2_fv_top.sv
-prep -top jl2_fv_top
-flatten
-memory_map
-opt -fast
+read_rtlil jl2_fv.il
+own:    chformal -remove t:$check c:*a_single_owner %d
+dirty:  chformal -remove t:$check c:*a_dirty_once %d
+queued: chformal -remove t:$check c:*a_queued_silent %d
+retire: chformal -remove t:$check c:*a_retire_bound %d
+home:   chformal -remove t:$check c:*a_home_rules %d
+cover:  chformal -remove t:$check c:*c_* %d
+# The AIGER writer takes no x bits, so they become free values.
+pdr:    setundef -anyseq
 
 [files]
-../../rtl
-jl2_fv_home.sv
-jl2_fv_core.sv
-jl2_fv_top.sv
-../checkers/jl2_retire_chk.sv
+../../build/formal/jl2_fv.il

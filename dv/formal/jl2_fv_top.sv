@@ -16,7 +16,7 @@ module jl2_fv_top (
     input logic [1:0][ 1:0] core_data,
     input logic [1:0][31:0] core_wstrb,
     input logic [1:0][ 3:0] core_amo,
-    input logic [1:0]       core_ready,
+    input logic [1:0]       core_take,
 
     // Free home choices
     input logic            line_choice,
@@ -43,11 +43,15 @@ module jl2_fv_top (
   localparam int SNOOP_DEPTH = 2;
   localparam int PADDR_WIDTH = 32;
 
-  localparam int SETS    = CAPACITY / (64 * WAYS);
   localparam int SET_W   = 1;
   localparam int LINE_W  = PADDR_WIDTH - 6;
   localparam int TAG_W   = LINE_W - SET_W;
   localparam int ENTRY_W = TAG_W + 3;
+
+  // Entry encodings of the victim buffer and the snoop engine
+  localparam logic [1:0] VB_KIND_RESERVE = 2'd1;
+  localparam logic [2:0] VB_PH_FREE      = 3'd4;
+  localparam logic [2:0] SNOOP_FREE      = 3'd0;
 
   // ==========================================================================
   // Reset and the two lines
@@ -134,7 +138,7 @@ module jl2_fv_top (
         .free_data     (core_data[c]),
         .free_wstrb    (core_wstrb[c]),
         .free_amo      (core_amo[c]),
-        .free_rsp_ready(core_ready[c])
+        .free_rsp_ready(core_take[c])
     );
 
     jl2_top #(
@@ -357,8 +361,8 @@ module jl2_fv_top (
           if (g_cache[c].u_l2.u_victim_buf.busy_reg[v] &&
               g_cache[c].u_l2.u_victim_buf.line_reg[v] == line) begin
             entries_busy[c][l] = 1'b1;
-            if (g_cache[c].u_l2.u_victim_buf.kind_reg[v] != 2'd1 &&
-                g_cache[c].u_l2.u_victim_buf.phase_reg[v] != 3'd4 &&
+            if (g_cache[c].u_l2.u_victim_buf.kind_reg[v] != VB_KIND_RESERVE &&
+                g_cache[c].u_l2.u_victim_buf.phase_reg[v] != VB_PH_FREE &&
                 is_dirty(g_cache[c].u_l2.u_victim_buf.state_reg[v]))
               dirty_held[c][l] = 1'b1;
           end
@@ -381,7 +385,7 @@ module jl2_fv_top (
       end
 
       for (genvar s = 0; s < SNOOP_DEPTH; s++) begin : g_snoop
-        assign snoop_busy[s] = g_cache[c].u_l2.u_snoop.ent_state_reg[s*3+:3] != 3'd0 &&
+        assign snoop_busy[s] = g_cache[c].u_l2.u_snoop.ent_state_reg[s*3+:3] != SNOOP_FREE &&
             g_cache[c].u_l2.u_snoop.ent_line_reg[s*LINE_W+:LINE_W] == line;
       end
     end
@@ -390,6 +394,10 @@ module jl2_fv_top (
   // ==========================================================================
   // Helper registers
   // ==========================================================================
+  // The tags hold no lines until the reset walk of both caches has ended.
+  wire walked = g_cache[0].u_l2.u_tag_array.init_done_reg &&
+      g_cache[1].u_l2.u_tag_array.init_done_reg;
+
   // Memory is stale from the first M or O copy of a line until the home
   // writes it.
   logic [1:0] stale_reg;
@@ -398,7 +406,7 @@ module jl2_fv_top (
   logic [1:0][IQ_DEPTH*LINE_W-1:0] iq_line_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !walked) begin
       stale_reg          <= '0;
       write_unneeded_reg <= '0;
       iq_valid_reg       <= '0;
@@ -485,7 +493,7 @@ module jl2_fv_top (
   // Checks
   // ==========================================================================
   always_ff @(posedge clk) begin
-    if (rst_n) begin
+    if (rst_n && walked) begin
       // The MSHR retire bound is the bound checker jl2_retire_chk
 `ifdef FV_HOME
       a_home_rules : assert (!home_error && !(|line_stray));
