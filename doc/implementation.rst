@@ -1,0 +1,125 @@
+.. ============================================================================
+.. implementation.rst : Jinju-L2 synthesis and layout on ASAP7
+.. ============================================================================
+
+======================================
+Jinju-L2 Synthesis and Layout
+======================================
+
+1 Flow
+======
+
+``jl2_top`` is synthesized, placed and routed by the stock OpenROAD flow
+scripts on the ASAP7 platform. One flow configuration (``syn/config.mk``) and
+one constraint file (``syn/jl2_top.sdc``) serve both ``make synth`` and
+``make pnr``. Yosys reads the RTL through its slang frontend from the
+synthesis file list ``rtl/jl2_rtl.f``, with the top parameters of each build
+passed as ``VERILOG_TOP_PARAMS``. The design is flattened and mapped to the
+RVT cells at the slow corner (WC). The flow needs ``FLOW_HOME`` to point at
+the flow scripts and ``yosys``, ``openroad`` and ``python3`` on the path.
+Both targets stop with a message when one of them is missing.
+
+Every build works in its own folder under ``build/syn/<build>``, and the flow
+redoes a step only when its inputs changed. ``syn/report.py`` reads the flow
+reports of each build and prints its figures. It fails when a report or a
+section of it is missing or when a line cannot be parsed.
+
+The builds are listed below.
+
+========= ============================================== =======================
+Build     Parameters                                     Target
+========= ============================================== =======================
+default   Default parameters (256 KiB, 8 ways)           ``make synth``
+layout    CAPACITY=32768 WAYS=4                          ``make synth``
+pnr       CAPACITY=32768 WAYS=4 MSHRS=4 IQ_DEPTH=0       ``make pnr``
+          VICTIMS=2 SNOOP_DEPTH=2 PADDR_WIDTH=32
+========= ============================================== =======================
+
+The layout build synthesizes to about 229,000 cells, which is more than the
+flow places and routes within the run time and memory of one machine.
+``make pnr`` therefore lays out the same capacity and ways with the queues
+at their smallest tested sizes, and it maps that netlist with the ABC area
+script to shorten synthesis. Timing is repaired by the flow after placement.
+
+2 Register-file macros
+======================
+
+``jl2_sram_1r1w`` keeps arrays of up to 4096 bits as flops and builds larger
+ones from the ASAP7 register-file macros ``fakeregfile_128x64``,
+``fakeregfile_64x64`` and ``fakeregfile_32x46``. Synthesis treats the macros
+as black boxes. Their LEF and Liberty views come from the platform through
+``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, and their GDS is allowed to be
+empty (``GDS_ALLOW_EMPTY``). The Liberty views have a single corner, so both
+analysis corners read them. The models in ``rtl/ram/sim`` are used only in
+simulation.
+
+3 Constraints
+=============
+
+One clock, ``clk``, has a period of 2778 ps (360 MHz). Every neighbour is
+assumed to launch and capture on flops at the port and to use 30% of the
+cycle for its own logic and wire. The SDC has no timing exception.
+
+The port constraints are listed below.
+
+====================== ========== ==============================================
+Constraint             Value      Ports
+====================== ========== ==============================================
+Input delay, maximum   833 ps     All inputs but ``clk``
+Input delay, minimum   40 ps      All inputs but ``clk``
+Output delay, maximum  833 ps     All outputs
+Output delay, minimum  -20 ps     All outputs
+Driving cell           BUFx2      All inputs but ``clk``
+Load                   4.0 fF     All outputs
+====================== ========== ==============================================
+
+The analysis corners are listed below.
+
+====== ================================ =============================
+Corner Libraries                        Use
+====== ================================ =============================
+WC     RVT SS, 0.63 V, 100 C            Synthesis, setup
+BC     RVT FF, 0.77 V, 25 C             Hold
+====== ================================ =============================
+
+4 Timing before placement
+=========================
+
+``make synth`` times each netlist with OpenSTA at WC (``syn/synth_timing.tcl``)
+and prints the cell count, area, macro count, worst setup slack, total
+negative slack and the 20 worst endpoints with their start point and logic
+depth. The depth counts the cells between the launching flop, macro or input
+and the endpoint, buffers and inverters included.
+
+Paths from ``rst_n`` are left out of this analysis. The reset is synchronous
+and reaches the reset gate of every flop as one net, which the flow buffers
+only after placement. Unbuffered, that net would show a delay that says
+nothing about the design. The exclusion is made in the timing script, not in
+the SDC, and ``make pnr`` times the reset paths with all others.
+
+5 Results
+=========
+
+The synthesis results are listed below. They were measured by ``make synth``
+on the RTL at the commit that carries this table.
+
+============================ ================ ================
+Figure                       default          layout
+============================ ================ ================
+Cells                        not yet measured 228,617
+Flops                        not yet measured 32,582
+Area                         not yet measured 41,478.7 um2
+Macros                       not yet measured 45
+Worst setup slack, WC        not yet measured +681.8 ps
+Total negative slack, WC     not yet measured 0 ps
+============================ ================ ================
+
+The worst endpoints of the layout build are the combinational APB read path
+from ``s_apb_paddr`` to ``s_apb_prdata`` (depth 8 to 10) and the core
+request strobes into the core interface counters (depth 28). The deepest
+register-to-register paths run from the P5 merge in ``jl2_req_data``
+(depth 35) with at least +1071 ps of slack.
+
+``make pnr`` has not yet completed a run, so the layout figures (slack at
+both corners, core area, utilization, power and router DRC count) are not
+yet measured.
