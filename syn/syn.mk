@@ -73,3 +73,28 @@ pnr: syn-tools
 	  > $(SYN_DIR)/$(PNR_BUILD)/pnr_timing.log 2>&1 \
 	  || { tail -30 $(SYN_DIR)/$(PNR_BUILD)/pnr_timing.log; echo "pnr: timing failed, see $(SYN_DIR)/$(PNR_BUILD)/pnr_timing.log"; exit 1; }
 	@python3 syn/report.py pnr $(PNR_BUILD)=$(call syn_reports,$(PNR_BUILD))
+
+# ============================================================================
+# Gate-level reset check
+# ============================================================================
+# The synthesized layout netlist starts from X in Icarus, is held in reset and
+# must keep every control output known afterwards. Run make synth first.
+GLS_NETLIST := $(SYN_DIR)/layout/results/asap7/jl2_layout/base/1_2_yosys.v
+GLS_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: gls
+gls:
+	@for tool in iverilog vvp; do \
+	  command -v $$tool > /dev/null || { echo "gls: $$tool not found on PATH"; exit 1; }; \
+	done
+	@test -f $(GLS_NETLIST) || { echo "gls: no netlist $(GLS_NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(SYN_DIR)/gls
+	@echo "gls: reset from X on the layout netlist"
+	@iverilog -g2005 -o $(SYN_DIR)/gls/reset.vvp -s jl2_gls_reset_tb \
+	  dv/gls/jl2_gls_reset_tb.v $(GLS_NETLIST) $(GLS_CELLS) $(MACRO_SIM) \
+	  > $(SYN_DIR)/gls/compile.log 2>&1 \
+	  || { tail -20 $(SYN_DIR)/gls/compile.log; exit 1; }
+	@vvp -n $(SYN_DIR)/gls/reset.vvp > $(SYN_DIR)/gls/reset.log 2>&1; \
+	  grep "^gls reset" $(SYN_DIR)/gls/reset.log; \
+	  grep -qx PASS $(SYN_DIR)/gls/reset.log || { tail -20 $(SYN_DIR)/gls/reset.log; echo "gls: FAIL"; exit 1; }
