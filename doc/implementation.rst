@@ -106,20 +106,39 @@ on the RTL at the commit that carries this table.
 ============================ ================ ================
 Figure                       default          layout
 ============================ ================ ================
-Cells                        not yet measured 228,617
-Flops                        not yet measured 32,582
-Area                         not yet measured 41,478.7 um2
-Macros                       not yet measured 45
-Worst setup slack, WC        not yet measured +681.8 ps
-Total negative slack, WC     not yet measured 0 ps
+Cells                        280,102          228,617
+Flops                        36,280           32,582
+Area                         117,881.5 um2    41,478.7 um2
+Macros                       303              45
+Worst setup slack, WC        -1760.3 ps       +681.8 ps
+Total negative slack, WC     -10,891,942 ps   0 ps
 ============================ ================ ================
 
-The worst endpoints of the layout build are the combinational APB read path
-from ``s_apb_paddr`` to ``s_apb_prdata`` (depth 8 to 10) and the core
-request strobes into the core interface counters (depth 28). The deepest
-register-to-register paths run from the P5 merge in ``jl2_req_data``
-(depth 35) with at least +1071 ps of slack.
+The layout build meets the clock before placement. Its worst endpoints are
+the combinational APB read path from ``s_apb_paddr`` to ``s_apb_prdata``
+(depth 8 to 10) and the core request strobes into the core interface
+counters (depth 28).
+
+The default build misses the clock by 1760.3 ps. Every one of its 3000
+worst endpoints starts at a set bit of the P3 address in ``jl2_req_pipe``
+(``p3_addr_reg[7]`` to ``[10]``). The worst paths end at the write address
+of the tag tiles with a depth of only 8, so the delay is in the load of one
+unbuffered flop output rather than in logic. How much of the miss remains
+once the flow buffers that net after placement is not yet measured.
 
 ``make pnr`` has not yet completed a run, so the layout figures (slack at
 both corners, core area, utilization, power and router DRC count) are not
 yet measured.
+
+6 Gate-level reset check
+========================
+
+``make gls`` simulates the synthesized layout netlist in Icarus with the
+platform cell models (``*RVT*.v`` and ``empty.v``) and the register-file
+models of ``rtl/ram/sim``. Every flop and macro starts at X, the inputs sit
+at their idle values and ``rst_n`` is held low for 8 cycles. The check
+passes when, after the first reset edge, every valid, ready and credit
+output, ``s_apb_pready`` and ``irq`` are low during reset, when all twelve
+control outputs stay known for 2000 cycles after reset, and when
+``s_core_req_ready`` rises and inbound credits are returned. No top-level
+test of ``dv/`` has been run on the netlist.
