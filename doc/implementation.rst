@@ -123,8 +123,12 @@ The default build misses the clock by 1760.3 ps. Every one of its 3000
 worst endpoints starts at a set bit of the P3 address in ``jl2_req_pipe``
 (``p3_addr_reg[7]`` to ``[10]``). The worst paths end at the write address
 of the tag tiles with a depth of only 8, so the delay is in the load of one
-unbuffered flop output rather than in logic. How much of the miss remains
-once the flow buffers that net after placement is not yet measured.
+unbuffered flop output rather than in logic. The netlist was also buffered
+by the flow's ``repair_design`` with wire-load models and no placement and
+timed again at WC. It then met the clock with +571.0 ps of worst slack, the
+worst path running from ``p3_alloc_reg`` in ``jl2_req_pipe`` to an MSHR entry
+valid flag. That check is not part of ``make synth``, and the figures after
+placement are still to be measured.
 
 ``make pnr`` has not yet completed a run, so the layout figures (slack at
 both corners, core area, utilization, power and router DRC count) are not
