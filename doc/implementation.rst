@@ -144,5 +144,9 @@ at their idle values and ``rst_n`` is held low for 8 cycles. The check
 passes when, after the first reset edge, every valid, ready and credit
 output, ``s_apb_pready`` and ``irq`` are low during reset, when all twelve
 control outputs stay known for 2000 cycles after reset, and when
-``s_core_req_ready`` rises and inbound credits are returned. No top-level
-test of ``dv/`` has been run on the netlist.
+``s_core_req_ready`` rises and inbound credits are returned.
+
+The check passed on the layout netlist. ``s_core_req_ready`` rose 128 cycles
+after reset, at the end of the tag walk, and inbound credits were returned in
+32 cycles. The check has not yet been seen to fail on a deliberately broken
+netlist, and no top-level test of ``dv/`` has been run on the netlist.

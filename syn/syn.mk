@@ -10,8 +10,8 @@ SYN_CONFIG   := $(abspath syn/config.mk)
 SYN_TOOLS    := yosys openroad python3
 FLOW_CORES   ?= 2
 
-# Flow variables set to an empty string on the command line count as set,
-# so the surrounding make must not pass its own flags down.
+# The flow runs as a make of its own. Flags and command-line variables of
+# this make are kept out of it, and abc needs a short TMPDIR.
 flow_make = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
   make --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(SYN_CONFIG) \
@@ -21,7 +21,6 @@ flow_make = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
   NUM_CORES=$(FLOW_CORES)
 
 syn_reports = $(abspath $(SYN_DIR)/$(1))/reports/asap7/jl2_$(1)/base
-syn_logs    = $(abspath $(SYN_DIR)/$(1))/logs/asap7/jl2_$(1)/base
 
 .PHONY: synth pnr syn-tools $(addprefix synth-,$(SYN_BUILDS))
 
