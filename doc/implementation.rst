@@ -101,7 +101,9 @@ the SDC, and ``make pnr`` times the reset paths with all others.
 =========
 
 The synthesis results are listed below. They were measured by ``make synth``
-on the RTL at the commit that carries this table.
+on the RTL of commit 3dee1b8, before the request pipeline was split into
+``jl2_req_arb``, ``jl2_req_lookup`` and ``jl2_req_book``. The current RTL has
+not yet been measured.
 
 ============================ ================ ================
 Figure                       default          layout
