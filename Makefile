@@ -117,3 +117,4 @@ clean:
 include dv/regress.mk
 include dv/formal/formal.mk
 include syn/syn.mk
+include dv/coverage.mk

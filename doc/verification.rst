@@ -26,7 +26,7 @@ until a make target has produced it.
 =============
 
 The testbench top (``dv/tb/jl2_tb_top.sv``) instantiates NCACHES copies of
-``jl2_top`` (1, 2 or 4), one core driver per copy, one fabric model per copy
+``jl2_top`` (one to four), one core driver per copy, one fabric model per copy
 and one home node. The core driver (``jl2_core_drv``) issues requests with
 random idle gaps, stalls ``s_core_rsp_ready`` at random, and checks response
 stability, beat order and ``last``. Each fabric link (``jl2_noc_link``) keeps
@@ -39,18 +39,31 @@ beat order of grant data, and holding Writebacks or the snoops of one line
 at the home.
 
 The testbench builds are listed in ``dv/tb/configs.list`` and shown below.
+Every cache of a build has the same parameters, and a parameter not given
+keeps its default.
 
-========== ===================================================================
-Build      Parameters
-========== ===================================================================
-one        One cache, default parameters
-two        Two caches, default parameters
-four       Four caches, default parameters
-small      One cache, CAPACITY 65536, WAYS 4, MSHRS 4, IQ_DEPTH 0, VICTIMS 2,
-           SNOOP_DEPTH 2, PADDR_WIDTH 32
-large      One cache, CAPACITY 1048576, WAYS 16, MSHRS 32, PADDR_WIDTH 52
-tiny       Two caches, CAPACITY 256, WAYS 2, MSHRS 2
-========== ===================================================================
+======= ====== ======== ==== ===== ======== ======= =========== =========== ====
+Build   Caches CAPACITY WAYS MSHRS IQ_DEPTH VICTIMS SNOOP_DEPTH PADDR_WIDTH Sets
+======= ====== ======== ==== ===== ======== ======= =========== =========== ====
+one     1      262144   8    16    8        8       8           48          512
+two     2      262144   8    16    8        8       8           48          512
+four    4      262144   8    16    8        8       8           48          512
+small   2      65536    4    4     0        2       2           32          256
+large   2      1048576  16   32    8        8       8           52          1024
+sets64  4      65536    16   32    1        8       2           52          64
+sets4k  2      1048576  4    4     4        2       8           32          4096
+tiny    2      256      2    2     8        8       8           48          2
+tiles64 1      65536    16   16    8        8       8           48          64
+iq1     2      262144   8    16    1        8       8           48          512
+iq0     2      262144   8    16    0        8       8           48          512
+======= ====== ======== ==== ===== ======== ======= =========== =========== ====
+
+CAPACITY, WAYS and MSHRS each take both ends of the range of the interface
+specification (section 2) and the middle, IQ_DEPTH takes 0, 1, 4 and 8, and
+VICTIMS, SNOOP_DEPTH and PADDR_WIDTH take both ends. The builds sets64 and
+sets4k also reach the fewest and the most sets of the range. The tiny build
+is below the product range and matches the formal build. The builds
+tiles64, iq1 and iq0 serve the RAM tile test and the fence tests.
 
 3 Home model
 ============
@@ -133,22 +146,27 @@ The coherence protocol and the request pipeline are checked by two Murphi
 models in ``model/``. ``make model`` (from ``model/model.mk``) installs the
 rumur package when it is missing, generates C for each run into
 ``build/model/``, compiles it with ``cc -O2 -mcx16 -pthread`` and runs the
-verifiers. A run fails when the verifier reports a broken invariant, an
-assertion, an error or a deadlock, or when it has not finished after
-MODEL_TIMEOUT seconds (900 by default).
+verifiers one after the other on three threads (MODEL_THREADS). A run fails
+when the verifier reports a broken invariant, an assertion, an error or a
+deadlock, or when it has not finished after MODEL_TIMEOUT seconds (900 by
+default). Each run prints its states, its wall time and its CPU time.
 
 The protocol model (``model/jl2_protocol.m``) holds up to three caches, two
 line addresses and the home with its directory. Every cache line carries its
 MOESI state, a queued invalidation with its fence mark, one MSHR, one victim
-entry and an inbound snoop. The request link of each cache is ordered and
-holds two messages. The home serves the oldest request of a line once the
-line has no open transaction, and requests for other lines may pass it. The
+entry and an inbound snoop. The request link of each cache holds two
+messages and keeps them in order per line. The home serves the oldest
+request of a line once the line has no open transaction, and requests for
+other lines may pass it, so their order across lines is not stored. The
 response and data links are drained on arrival, and snoops meet the cache in
 any later state. The model follows the requirements on the home of the
 interface specification (section 6.5), and a message that a state does not
 expect stops the run. Data is one flag per copy, set while the copy holds
-the last write, so two values catch any stale read. The properties are
-listed below.
+the last write, so two values catch any stale read. Caches and lines are
+scalarsets, so rumur reduces states that differ only by a renaming of
+caches or lines. The properties of one line are asserted in one pass over
+the caches and a failure names its property. The properties are listed
+below.
 
 ================== ==========================================================
 Property           Statement
@@ -194,40 +212,60 @@ Progress           Once the core and the home stop sending work, some
                    cycles
 ================== ==========================================================
 
-The four runs of ``make model`` are listed below with the states explored
-and the verifier run times of two runs of ``make model`` on a shared 8-core
-host, which are upper bounds. Generating and compiling the verifiers takes
-about two minutes more. Every run uses an invalidation queue of one entry,
-and the protocol runs two request credits, so both the early acknowledge
-and the apply of a snoop op on a full queue occur. Every run passed.
+Three constants of the protocol model merge steps that no other agent can
+observe, and the full-size run sets them. With SPLIT_ACKS 0 the CompAck is
+sent in the step of its grant and the Writeback data in the step of its
+WbAck. The home holds the line until then and sends no snoop for it, so
+only the requester could act in between, and its line is not free until
+the CompAck. With STORE_AT_GRANT 0 a store miss is modelled as a
+PREFETCH_W followed by a store hit, which may come at once. With FENCE_MODEL
+0 no FENCE is issued. A fence only holds back core ops and applies queued
+entries, which are applied at any time anyway, so it removes behaviour and
+adds none. The smaller runs keep all three steps.
 
-============= ======== ====================== ================ ========= ============
-Run           Model    Size                   Checks           States    Time
-============= ======== ====================== ================ ========= ============
-protocol_line protocol 3 caches, 1 line, 3    all properties,  72,964    3 to 6 s
-                       open at once           deadlock
-protocol_pair protocol 2 caches, 2 lines, 2   all properties,  396,539   20 to 36 s
-                       open at once           deadlock
-protocol      protocol 3 caches, 2 lines, 1   all properties   627,830   65 to 93 s
-                       open at once           except deadlock
-pipeline      pipeline 1 set of 1 way, 2      all properties   2,941,384 179 to 266 s
-                       lines, 1 MSHR, 1
-                       victim, 2 replay
-                       slots, 1 queue entry
-============= ======== ====================== ================ ========= ============
+The four runs of ``make model`` are listed below. Every run uses an
+invalidation queue of one entry and two request credits, so both the early
+acknowledge and the apply of a snoop op on a full queue occur, and two
+requests for one line (an EvictClean and the next miss) can meet in a link.
+Every run checks every property of its model, including the deadlock
+check. The states and times are those of the runs listed in section 11.1.
 
-With the deadlock check the run of three caches and two lines has
-1,253,667 states and took 565 s on the loaded host, so that check was
-cut from it.
+============= ======== ================================ ========= ==========
+Run           Model    Size                             States    Time
+============= ======== ================================ ========= ==========
+protocol_line protocol 3 caches, 1 line, 3 open at once 72,964    5 s
+protocol_pair protocol 2 caches, 2 lines, 2 open at     324,993   30 s
+                       once
+protocol      protocol 3 caches, 2 lines, 2 open at     4,418,602 680 s
+                       once, merged steps, no FENCE
+pipeline      pipeline 1 set of 1 way, 2 lines, 1 MSHR, 2,941,384 675 s
+                       1 victim, 2 replay slots, 1
+                       queue entry
+============= ======== ================================ ========= ==========
+
+The run of three caches and two lines allows two misses, victims or CLEANs
+open at once over all caches and lines, out of six possible. Without that
+limit the run did not finish. With merged steps it had explored 2.0 million
+states after 707 s, and with the per-line request order and exhaustive
+symmetry reduction 0.4 million after 299 s, in both cases with the queue of
+unexplored states still growing. Two open at once is therefore the largest
+limit that passes, and a limit of three was not run. The run took 680 s on
+the shared host (load average above 30 on 8 cores), which is more than the
+five-minute budget of a model run. It used 520 s of CPU time, so three free
+cores finish it in about three minutes. It was kept because it is the only
+run that puts three caches on two lines with transactions in flight at
+once. The pipeline run, unchanged, also took 675 s on three threads at that
+load, against 179 to 266 s on eight threads before.
 
 The protocol model leaves out data values beyond one freshness flag per
 copy, beats, LR/SC and the LR hold of CompAck, AMO (covered by the store
 path), ERROR responses, the delay of the response and data links, and the
-credits of the inbound links, which never run out at two lines. Three
-misses open at once with two lines, and the deadlock check at three caches
-with two lines, were cut to keep each run under five minutes. They are
-covered in part by protocol_line (three caches racing on one line) and
-protocol_pair (two lines sharing links, queue and fence).
+credits of the inbound links, which never run out at two lines. The run of
+three caches and two lines also leaves out three or more transactions open
+at once, FENCE, the store performed with the grant, and the separate
+CompAck and Writeback data steps. Three transactions on one line are
+covered by protocol_line, and the fence and the separate steps by
+protocol_line and protocol_pair.
 
 The pipeline model leaves out P4 and P5, data, the data write buffer, byte
 merge, AMO and LR, the core interface queue, response backpressure and
@@ -590,6 +628,48 @@ model_store_between_loads   LOAD, STORE, LOAD to one line under an S tiny (1 2 3
                             grant, CompAck before the Upgrade        two (1 2)
 =========================== ======================================== ==================
 
+The tests below exercise the resources that the parameters size. They are
+in ``dv/tests/tests_param.svh`` and watch the ports of cache 0. Each runs on
+the builds that put its parameter at its ends, listed in
+``dv/tests/param.list``.
+
+============ ================================================== ====================
+Test         Shows                                              Builds
+============ ================================================== ====================
+way_plru     Random hits between misses to one full set. Each   one, small, large,
+             miss evicts exactly one resident line, and never   sets64, sets4k
+             one of the log2(WAYS) lines used last
+mshr_full    MSHRS + 4 misses to empty sets at a 400-cycle      one, small, large,
+             home. Exactly MSHRS are open at the port at once,  sets4k
+             STATUS.MSHRS_BUSY reads MSHRS, and a hit issued
+             behind them is answered first
+victim_full  VICTIMS + 3 misses into dirty sets while the home  one, small, sets64,
+             holds every Writeback. Exactly VICTIMS misses go   sets4k
+             out and are answered, the rest wait, and memory
+             holds every evicted line afterwards
+snoop_full   SnpShared to SNOOP_DEPTH + 3 M lines with no data  one, small, sets64,
+             credit. The cache gives SNOOP_DEPTH snoop credits  sets4k
+             after reset and returns one only after a snoop
+             has sent its SnpResp and both data beats
+iq_full      SnpInv floods on S lines with hits streaming. At   one, small, sets64,
+             no time are more than IQ_DEPTH lines answered I    sets4k
+             without their line-loss notice, so with the queue
+             full or IQ_DEPTH 0 the notice comes first. The
+             queue fills, and FENCE clears it
+addr_top     Two lines that differ only in address bit          one, small, large,
+             PADDR_WIDTH − 1, and the highest line, held,       sets4k
+             snooped, evicted and written back apart
+============ ================================================== ====================
+
+The random test of several caches runs on every build of section 2 that
+holds more than one cache: rand_4c on four and sets64, rand_2c on small,
+large, sets4k and tiny. The snoop bound is measured at both MSHR ends
+(snoop_bound on small and large), and the message-passing test runs at
+IQ_DEPTH 0, 1, 4 and 8 (fence_mp on small, iq1, sets4k and two). It needs
+256 sets at least, so it does not run on sets64. The
+directed tests evict_dirty, snp_s_inv_full and snp_victim also run on
+sets64 and sets4k.
+
 The tests of CLEAN and INVAL, of the error capture, of the LR hold, of the
 aged install, of register access right after reset and of the RAM tiles
 (``dv/tests/tests_maint.svh``) are listed below with the builds and seeds of
@@ -679,16 +759,13 @@ At the end every line is compared between every cache and the home
 directory, then taken by INVAL from cache 0, and the memory of each line is
 checked against the reference model with every cache holding it in I.
 
-Tests of the parameter range at its middle and of each cover point are not
-yet written.
+Tests of each cover point are not yet written.
 
 9 Cover points
 ==============
 
 The cover points below exist as ``cover property`` statements in the bound
-checkers. Coverage is not yet collected, and the cover points of the
-protocol cases (each row of the snoop lookup, each case of requests that
-meet, each error type, each reset case) are not yet written.
+checkers and run with every test.
 
 ================== ================== ======================================================
 Cover point        Checker            Event
@@ -703,6 +780,35 @@ c_install_write    jl2_req_pipe_chk   An install writes the banks
 c_irq              jl2_regs_chk       irq is raised
 ================== ================== ======================================================
 
+The covergroups below are bound modules in ``dv/coverage/`` and are compiled
+only into the coverage builds of ``make coverage``. They are sampled on the
+clock and read back from the coverage data file, because ``get_coverage()``
+returns 0 in Verilator. The crosses are plain crosses of all bins.
+
+================ ============== ===========================================================
+Covergroup       Bound to       Bins
+================ ============== ===========================================================
+cg_pipe_op       jl2_req_pipe   Every op at P2 (LOAD, STORE, AMO, LR, SC, PREFETCH_W, CLEAN,
+                                INVAL, SnpShared, SnpInv, queue apply) crossed with the
+                                line state found (I, S, E, O, M)
+cg_snoop_lookup  jl2_snoop      Where the lookup found the line (nowhere, queued, tags in S,
+                                E, O or M, victim buffer in S, E, O or M) crossed with the
+                                snoop kind, and the action (answer, early acknowledge, pipe
+                                op, victim buffer, retry)
+cg_occupancy     jl2_regs       MSHRs and victim buffer empty and full
+cg_error         jl2_regs       Each of the six protocol error types, from any source
+cg_inv_queue     jl2_inv_queue  Queue full, fence mark pending, and both at once (builds
+                                with IQ_DEPTH above 0)
+cg_replay_q      jl2_replay_q   No free replay slot
+cg_home_response jl2_top        UpgradeGrant in E, UpgradeGrant in M, WbAck
+cg_home_data     jl2_top        Grant data in S, E and M, beats 0 and 1
+cg_home_snoop    jl2_top        SnpShared and SnpInv
+================ ============== ===========================================================
+
+Some cross bins cannot occur by design. A SnpShared that finds S is
+answered at the lookup and never becomes a pipe op, and a queue entry is
+dropped when its line is granted again, so an apply never finds E, O or M.
+
 10 Running
 ==========
 
@@ -710,29 +816,60 @@ The make targets are listed below. The CI script (``.ci/run``) runs ``make
 lint``, ``make test`` and ``make elab`` from a clean clone, and the Murphi
 models run outside CI.
 
-================ ==============================================================
-Target           Runs
-================ ==============================================================
-``make lint``    Verilator ``--lint-only -Wall`` and slang on the builds
-                 default, small, large, layout and formal
-``make test``    Builds all testbench configurations with Verilator
-                 (assertions on, random initial values) and runs each entry of
-                 the test lists with its seeds. Known failures are listed in
-                 ``dv/tests/known_failures.txt``
-``make elab``    Yosys reads the default and formal builds and fails on any
-                 latch, combinational loop, undriven or multiply driven net
-``make model``   The four Murphi runs of section 5 with rumur, outside CI
-``make formal``  The SymbiYosys jobs of section 6 one after another, outside
-                 CI, then one result line per property. Fails unless every
-                 property is proved
-================ ==============================================================
+================== ============================================================
+Target             Runs
+================== ============================================================
+``make lint``      Verilator ``--lint-only -Wall`` and slang on the builds
+                   default, small, large, layout and formal
+``make test``      Builds all testbench configurations with Verilator
+                   (assertions on, random initial values) and runs each entry
+                   of the test lists with its seeds. Lists named
+                   ``*_long.list`` are left out. Known failures are listed in
+                   ``dv/tests/known_failures.txt``
+``make elab``      Yosys reads the default and formal builds and fails on any
+                   latch, combinational loop, undriven or multiply driven net
+``make model``     The four Murphi runs of section 5 with rumur, outside CI
+``make formal``    The SymbiYosys jobs of section 6 one after another, outside
+                   CI, then one result line per property. Fails unless every
+                   property is proved
+``make coverage``  The test lists of ``make test`` on coverage builds (line,
+                   branch and covergroup points), outside CI. It prints the RTL
+                   line and branch figures and the cover points hit and missed,
+                   writes the details to ``build/cov/report.txt``, and fails
+                   below 90% of RTL lines or branches or when a run leaves no
+                   data. COV_JOBS (3) bounds the parallel jobs and COV_CONFIGS
+                   limits the runs to the named builds
+``make regress``   Builds the configurations named in ``dv/tests/*_long.list``
+                   and runs their seeds, three at a time (REGRESS_JOBS),
+                   outside CI. The results go to ``build/regress``
+================== ============================================================
+
+The random tests of several caches run in both places, as listed below
+(``dv/tests/param.list``, ``dv/ref/tests.list`` and
+``dv/tests/rand_long.list``).
+Every run of ``make regress`` has twice the operations of a CI run (3000 per
+cache instead of 1500), and its seeds do not overlap those of CI.
+
+======= ======= ================ ============================================
+Test    Build   ``make test``    ``make regress``
+======= ======= ================ ============================================
+rand_4c four    seeds 1 to 4     seeds 101 to 115
+rand_4c sets64  seeds 1 and 2    seeds 101 to 115
+rand_2c small   seeds 1 and 2    seeds 101 to 120
+rand_2c large   seeds 1 and 2    seeds 101 to 115
+rand_2c sets4k  seeds 1 and 2    seeds 101 to 120
+rand_2c tiny    seeds 1 and 2    seeds 101 to 120
+======= ======= ================ ============================================
+
+A failing regression seed is listed in ``dv/tests/known_failures.txt`` as
+``<build>/<test>/<seed>`` until its cause is fixed, so that one seed does
+not hide failures of the other seeds of the same test.
 
 11 Results
 ==========
 
 The performance tests below were run from the testbench that ``make test``
-builds (build one, seed 1), and printed these figures. ``make model`` passed
-all four runs, with the states and times of section 5. The results of
+builds (build one, seed 1), and printed these figures. The results of
 ``make formal`` are in section 6. No complete run of ``make test``,
 ``make lint`` or ``make elab`` is recorded here yet.
 
@@ -745,3 +882,166 @@ hit_rate          1.000 access per cycle for loads, full    1 per cycle
 miss_bw           11.25 bytes per cycle                     11 at least
 snoop_bound       9 cycles at most over 96 snoops           20 at most
 ================= ========================================= =================
+
+11.1 Murphi models
+------------------
+
+``make model`` passed every run with no error and no deadlock, with the
+states and times below. Wall times were taken on the shared 8-core host at
+load averages above 30, so they are upper bounds. Generating and compiling
+the four verifiers took 42 minutes more on that host.
+
+============= ========= ======== ========
+Run           States    Wall     CPU
+============= ========= ======== ========
+protocol_line 72,964    5 s      3 s
+protocol_pair 324,993   30 s     21 s
+protocol      4,418,602 680 s    520 s
+pipeline      2,941,384 675 s    746 s
+============= ========= ======== ========
+
+Keeping the request order per line only took protocol_pair from 396,539
+states to 324,993, and the one-pass property check halved the time per
+state. The merged steps of the full-size run take the same two-cache run
+from 396,539 states to 126,990.
+
+11.2 Coverage
+-------------
+
+``make coverage`` was run once with ``COV_CONFIGS="one small"``, on the RTL
+and test lists of commit 77de1f5, because the coverage builds of the
+multi-cache configurations had not finished compiling on the loaded host
+(one of them was stopped once by the out-of-memory killer). The figures
+below therefore cover the 80 runs of the test lists on the builds one and
+small, all of which passed. They do not cover the system tests, the review
+tests on two and four caches, or the lists added later
+(``dv/tests/maint.list``, ``param.list`` and the fence tests). The RTL has
+changed since that commit, so a full run of ``make coverage`` is still
+needed for figures of the current design.
+
+============== ===================== ======== =========
+Measure        Covered               Figure   Target
+============== ===================== ======== =========
+RTL lines      2,097 of 2,189        95.8%    90%
+RTL branches   755 of 820            92.1%    90%
+Cover points   91 of 132 bins hit
+============== ===================== ======== =========
+
+The RTL lines and branches not reached are grouped below with the reason
+or the tests that exercise them by their description in section 8. Those
+tests were not in the run, so their effect on the figures is not measured.
+
+======================== ===================================================
+Area                     Reason or test that would reach it
+======================== ===================================================
+Core ops that meet a     Two or more caches are needed. The review and
+miss on their line       system tests on two and four caches (rand_4c,
+(``jl2_req_decide``: a   rand_2c, sys_store_merge_rs, sys_three_targets)
+target rejoining after   reach them and were not in the run.
+an install, a merge into
+an MSHR that ended in
+error, a retiring MSHR)
+PREFETCH_W and CLEAN on  A shared line needs a second cache
+shared lines, CLEAN of   (sys_upgrade_race, sys_clean_cross_shared).
+an O line, LR installs
+Snoop races              A snoop op that finds no line (redo), a snoop
+(``jl2_snoop`` retry and lookup retried while its S line moves to the
+redo, victim buffer      victim buffer, and SnpInv on E and S victims
+snoops of S and E        need the tiny build (model_iq_victim_race,
+lines)                   rand_2c).
+MSHR and victim buffer   Error answers of a merged target
+error paths              (``jl2_mshr_entry``, ``jl2_mshr``) and victim
+                         buffer data timing against a late WbAck need the
+                         error injection tests of the later lists.
+Inbound error types      IN_OVF and BAD_STATE are injected by err_ovf and
+(``jl2_fabric_if``)      err_mshr_targets of ``dv/tests/maint.list``. No
+                         test injects UPG_LOST. A new test that sends an
+                         UpgradeGrant for a line already taken by a SnpInv
+                         would reach it.
+Invalidation queue       The fence mark path needs a queued entry on a
+marking                  multi-cache build (fence_mp on two).
+======================== ===================================================
+
+The cover points missed in this run are listed below. The by-design bins
+of section 9 are among them.
+
+===================================== =====================================
+Cover points                          Reason
+===================================== =====================================
+cg_pipe_op snp_shared x S, apply x    Cannot occur by design (section 9)
+E, O, M
+cg_pipe_op snp_* x I, LR, SC, AMO,    Need a second cache to share the line
+PREFETCH_W, CLEAN and INVAL on S or O or race a snoop with the op
+lines
+cg_snoop_lookup queued, victim S and  Need the multi-cache builds
+E, retry
+cg_home_data S and M                  A single cache is never granted S or
+                                      M by the home
+cg_inv_queue marked                   Needs fence_mp on two caches
+cg_error in_ovf, bad_state, upg_lost  See the inbound error types above
+===================================== =====================================
+
+11.3 Parameter range
+--------------------
+
+The snoop bound and the message-passing test were also run at the ends of
+MSHRS and IQ_DEPTH, seed 1, with the figures below. The current fence_mp
+was not run on sets4k here.
+
+=========== ====== ============================================ =================
+Test        Build  Figure                                       Target
+=========== ====== ============================================ =================
+snoop_bound small  8 cycles at most over 96 snoops, 4 of 4      20 at most
+                   MSHRs busy
+snoop_bound large  9 cycles at most over 96 snoops, 32 of 32    20 at most
+                   MSHRs busy
+fence_mp    small  2000 iterations, no reordering (IQ_DEPTH 0)  none allowed
+fence_mp    iq1    2000 iterations, no reordering (IQ_DEPTH 1)  none allowed
+=========== ====== ============================================ =================
+
+The parameter tests of section 8 passed on one, small, large, sets64 and
+sets4k with seed 1 and printed the figures below.
+
+=========== ============= ==================================================
+Test        Builds        Figure
+=========== ============= ==================================================
+way_plru    small, sets4k 24 misses, no victim among the last 2 lines used
+way_plru    one           48 misses, no victim among the last 3 lines used
+way_plru    large, sets64 96 misses, no victim among the last 4 lines used
+mshr_full   small, sets4k 4 of 4 misses open at once, STATUS.MSHRS_BUSY 4
+mshr_full   one           16 of 16 misses open at once, STATUS.MSHRS_BUSY 16
+mshr_full   large, sets64 32 of 32 misses open at once, STATUS.MSHRS_BUSY 32
+victim_full small, sets4k 2 misses sent and answered while 2 Writebacks wait
+victim_full one, sets64   8 misses sent and answered while 8 Writebacks wait
+snoop_full  small, sets64 2 snoop credits after reset, 2 snoops held at once
+snoop_full  one, sets4k   8 snoop credits after reset, 8 snoops held at once
+iq_full     small         No line answered before its notice (IQ_DEPTH 0)
+iq_full     sets64        At most 1 line queued, STATUS.IQ_ENTRIES 1
+iq_full     sets4k        At most 4 lines queued, STATUS.IQ_ENTRIES 4
+iq_full     one           At most 8 lines queued, STATUS.IQ_ENTRIES 8
+addr_top    small, sets4k Lines 2^25 apart kept apart at PADDR_WIDTH 32
+addr_top    one           Lines 2^41 apart kept apart at PADDR_WIDTH 48
+addr_top    large, sets64 Lines 2^45 apart kept apart at PADDR_WIDTH 52
+=========== ============= ==================================================
+
+Each parameter test was also run once against a copy of the RTL with one
+deliberate fault (rows 50 to 55 of ``dv/mutants/mutants.tsv``), and failed
+every time.
+
+11.4 Regression
+---------------
+
+The seeds of ``dv/tests/rand_long.list`` were run once on builds of this
+revision of the random test. All 105 passed, as listed below, so no seed is
+listed as a known failure.
+
+====== ======= ============== ====== ======
+Build  Test    Seeds          Passed Failed
+====== ======= ============== ====== ======
+four   rand_4c 101 to 115     15     0
+sets64 rand_4c 101 to 115     15     0
+small  rand_2c 101 to 120     20     0
+large  rand_2c 101 to 115     15     0
+sets4k rand_2c 101 to 120     20     0
+tiny   rand_2c 101 to 120     20     0
+====== ======= ============== ====== ======
