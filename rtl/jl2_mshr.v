@@ -129,37 +129,6 @@ module jl2_mshr #(
   localparam [MSHR_W-1:0] LAST_IDX = LAST_WIDE[MSHR_W-1:0];
 
   // ==========================================================================
-  // Round-robin pick: lowest pending index at or above start, else lowest
-  // ==========================================================================
-  function automatic [MSHR_W-1:0] pick_rr;
-    input [MSHRS-1:0] pool;
-    input [MSHR_W-1:0] start;
-    integer k;
-    reg found;
-    begin
-      pick_rr = {MSHR_W{1'b0}};
-      found   = 1'b0;
-      for (k = MSHRS - 1; k >= 0; k = k - 1) begin
-        if (pool[k]) pick_rr = k[MSHR_W-1:0];
-      end
-      for (k = MSHRS - 1; k >= 0; k = k - 1) begin
-        if (pool[k] && (k[MSHR_W-1:0] >= start)) begin
-          pick_rr = k[MSHR_W-1:0];
-          found   = 1'b1;
-        end
-      end
-      if (!found && (pool == {MSHRS{1'b0}})) pick_rr = start;
-    end
-  endfunction
-
-  function automatic [MSHR_W-1:0] next_idx;
-    input [MSHR_W-1:0] idx;
-    begin
-      next_idx = (idx == LAST_IDX) ? {MSHR_W{1'b0}} : idx + 1'b1;
-    end
-  endfunction
-
-  // ==========================================================================
   // Entry wires
   // ==========================================================================
   wire [MSHRS-1:0] valid_vec;
@@ -232,13 +201,33 @@ module jl2_mshr #(
       !(|(ack_ready_set & ~inst_done_onehot));
 
   // Retire, one entry per cycle
-  // Entries already waiting go before those that finish this cycle.
-  wire retire_pick_vld = |(retire_pend | retire_now);
-  wire [MSHR_W-1:0] retire_pick = (|retire_pend) ? pick_rr(
-      retire_pend, {MSHR_W{1'b0}}
-  ) : pick_rr(
-      retire_now, {MSHR_W{1'b0}}
+  // Entries already waiting go before those that finish this cycle. Both
+  // picks start from index 0, which follows LAST_IDX.
+  wire retire_pend_any;
+  wire retire_now_any;
+  wire [MSHR_W-1:0] retire_pend_pick;
+  wire [MSHR_W-1:0] retire_now_pick;
+
+  jl2_rr_pick #(
+      .N(MSHRS)
+  ) u_retire_pend_pick (
+      .pool(retire_pend),
+      .last(LAST_IDX),
+      .any (retire_pend_any),
+      .idx (retire_pend_pick)
   );
+
+  jl2_rr_pick #(
+      .N(MSHRS)
+  ) u_retire_now_pick (
+      .pool(retire_now),
+      .last(LAST_IDX),
+      .any (retire_now_any),
+      .idx (retire_now_pick)
+  );
+
+  wire retire_pick_vld = retire_pend_any || retire_now_any;
+  wire [MSHR_W-1:0] retire_pick = retire_pend_any ? retire_pend_pick : retire_now_pick;
 
   // ==========================================================================
   // Inbound routing
@@ -371,30 +360,64 @@ module jl2_mshr #(
       ~ack_self;
   wire [MSHRS-1:0] inst_pool = (inst_pend | inst_ready_set) & ~inst_self;
 
+  wire req_pool_any;
+  wire ack_pool_any;
+  wire inst_pool_any;
+  wire [MSHR_W-1:0] req_pool_pick;
+  wire [MSHR_W-1:0] ack_pool_pick;
+  wire [MSHR_W-1:0] inst_pool_pick;
+
+  jl2_rr_pick #(
+      .N(MSHRS)
+  ) u_req_pick (
+      .pool(req_pool),
+      .last(req_cand_reg),
+      .any (req_pool_any),
+      .idx (req_pool_pick)
+  );
+
+  jl2_rr_pick #(
+      .N(MSHRS)
+  ) u_ack_pick (
+      .pool(ack_pool),
+      .last(ack_cand_reg),
+      .any (ack_pool_any),
+      .idx (ack_pool_pick)
+  );
+
+  jl2_rr_pick #(
+      .N(MSHRS)
+  ) u_inst_pick (
+      .pool(inst_pool),
+      .last(inst_cand_reg),
+      .any (inst_pool_any),
+      .idx (inst_pool_pick)
+  );
+
   always @* begin
     // A blocked request is offered again when nothing else waits
-    if (req_live && !req_sent && (!req_blocked || !(|req_pool))) begin
+    if (req_live && !req_sent && (!req_blocked || !req_pool_any)) begin
       req_cand_vld_next = 1'b1;
       req_cand_next     = req_cand_reg;
     end else begin
-      req_cand_vld_next = |req_pool;
-      req_cand_next     = pick_rr(req_pool, next_idx(req_cand_reg));
+      req_cand_vld_next = req_pool_any;
+      req_cand_next     = req_pool_pick;
     end
 
-    if (ack_live && !ack_sent && (!ack_blocked || !(|ack_pool))) begin
+    if (ack_live && !ack_sent && (!ack_blocked || !ack_pool_any)) begin
       ack_cand_vld_next = 1'b1;
       ack_cand_next     = ack_cand_reg;
     end else begin
-      ack_cand_vld_next = |ack_pool;
-      ack_cand_next     = pick_rr(ack_pool, next_idx(ack_cand_reg));
+      ack_cand_vld_next = ack_pool_any;
+      ack_cand_next     = ack_pool_pick;
     end
 
     if (inst_live && !inst_grant) begin
       inst_cand_vld_next = 1'b1;
       inst_cand_next     = inst_cand_reg;
     end else begin
-      inst_cand_vld_next = |inst_pool;
-      inst_cand_next     = pick_rr(inst_pool, next_idx(inst_cand_reg));
+      inst_cand_vld_next = inst_pool_any;
+      inst_cand_next     = inst_pool_pick;
     end
   end
 

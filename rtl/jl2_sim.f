@@ -10,6 +10,7 @@ rtl/jl2_mshr_entry.v
 rtl/jl2_plru.v
 rtl/jl2_regs.v
 rtl/jl2_replay_q.v
+rtl/jl2_rr_pick.v
 rtl/jl2_req_data.v
 rtl/jl2_req_decide.v
 rtl/jl2_req_pipe.v
@@ -20,3 +21,4 @@ rtl/jl2_victim_buf.v
 rtl/ram/sim/fakeregfile_128x64.v
 rtl/ram/sim/fakeregfile_32x46.v
 rtl/ram/sim/fakeregfile_64x64.v
+rtl/ram/sim/jl2_regfile_model.v

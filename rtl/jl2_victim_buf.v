@@ -84,30 +84,8 @@ module jl2_victim_buf #(
   localparam [VIC_W-1:0] LAST_IDX = LAST_WIDE[VIC_W-1:0];
 
   // ==========================================================================
-  // Round-robin pick: lowest pending index at or above start, else lowest
+  // State helpers
   // ==========================================================================
-  function automatic [VIC_W-1:0] pick_rr;
-    input [VICTIMS-1:0] pool;
-    input [VIC_W-1:0] start;
-    integer k;
-    begin
-      pick_rr = {VIC_W{1'b0}};
-      for (k = VICTIMS - 1; k >= 0; k = k - 1) begin
-        if (pool[k]) pick_rr = k[VIC_W-1:0];
-      end
-      for (k = VICTIMS - 1; k >= 0; k = k - 1) begin
-        if (pool[k] && (k[VIC_W-1:0] >= start)) pick_rr = k[VIC_W-1:0];
-      end
-    end
-  endfunction
-
-  function automatic [VIC_W-1:0] next_idx;
-    input [VIC_W-1:0] idx;
-    begin
-      next_idx = (idx == LAST_IDX) ? {VIC_W{1'b0}} : idx + 1'b1;
-    end
-  endfunction
-
   function automatic is_dirty;
     input [2:0] state;
     begin
@@ -185,9 +163,18 @@ module jl2_victim_buf #(
     end
   end
 
-  // Free pulses, one per cycle
-  wire free_pick_vld = |free_pend;
-  wire [VIC_W-1:0] free_pick = pick_rr(free_pend, {VIC_W{1'b0}});
+  // Free pulses, one per cycle, lowest index first
+  wire free_pick_vld;
+  wire [VIC_W-1:0] free_pick;
+
+  jl2_rr_pick #(
+      .N(VICTIMS)
+  ) u_free_pick (
+      .pool(free_pend),
+      .last(LAST_IDX),
+      .any (free_pick_vld),
+      .idx (free_pick)
+  );
 
   wire req_live = req_cand_vld_reg && req_pend[req_cand_reg];
   wire dat_live = dat_cand_vld_reg && dat_pend[dat_cand_reg];
@@ -320,14 +307,37 @@ module jl2_victim_buf #(
   wire [VICTIMS-1:0] req_pool = req_pend & ~(req_live ? (one << req_cand_reg) : {VICTIMS{1'b0}});
   wire [VICTIMS-1:0] dat_pool = dat_pend & ~(dat_live ? (one << dat_cand_reg) : {VICTIMS{1'b0}});
 
+  wire req_pool_any;
+  wire dat_pool_any;
+  wire [VIC_W-1:0] req_pool_pick;
+  wire [VIC_W-1:0] dat_pool_pick;
+
+  jl2_rr_pick #(
+      .N(VICTIMS)
+  ) u_req_pick (
+      .pool(req_pool),
+      .last(req_cand_reg),
+      .any (req_pool_any),
+      .idx (req_pool_pick)
+  );
+
+  jl2_rr_pick #(
+      .N(VICTIMS)
+  ) u_dat_pick (
+      .pool(dat_pool),
+      .last(dat_cand_reg),
+      .any (dat_pool_any),
+      .idx (dat_pool_pick)
+  );
+
   always @* begin
     // A blocked request is offered again when nothing else waits
-    if (req_live && !req_sent && (!req_blocked || !(|req_pool))) begin
+    if (req_live && !req_sent && (!req_blocked || !req_pool_any)) begin
       req_cand_vld_next = 1'b1;
       req_cand_next     = req_cand_reg;
     end else begin
-      req_cand_vld_next = |req_pool;
-      req_cand_next     = pick_rr(req_pool, next_idx(req_cand_reg));
+      req_cand_vld_next = req_pool_any;
+      req_cand_next     = req_pool_pick;
     end
 
     // Both beats of an entry go out before the next entry starts
@@ -335,8 +345,8 @@ module jl2_victim_buf #(
       dat_cand_vld_next = 1'b1;
       dat_cand_next     = dat_cand_reg;
     end else begin
-      dat_cand_vld_next = |dat_pool;
-      dat_cand_next     = pick_rr(dat_pool, next_idx(dat_cand_reg));
+      dat_cand_vld_next = dat_pool_any;
+      dat_cand_next     = dat_pool_pick;
     end
   end
 
