@@ -8,6 +8,7 @@ module jl2_mshr #(
     parameter WAYS        = 8,
     parameter MSHRS       = 16,
     parameter VICTIMS     = 8,
+    parameter IQ_DEPTH    = 8,
     parameter PADDR_WIDTH = 48,
     // Derived widths, never overridden
     parameter SETS        = CAPACITY / (64 * WAYS),
@@ -15,7 +16,8 @@ module jl2_mshr #(
     parameter WAY_W       = (WAYS > 1) ? $clog2(WAYS) : 1,
     parameter LINE_W      = PADDR_WIDTH - 6,
     parameter MSHR_W      = (MSHRS > 1) ? $clog2(MSHRS) : 1,
-    parameter VIC_W       = (VICTIMS > 1) ? $clog2(VICTIMS) : 1
+    parameter VIC_W       = (VICTIMS > 1) ? $clog2(VICTIMS) : 1,
+    parameter IQD         = (IQ_DEPTH > 0) ? IQ_DEPTH : 1
 ) (
     input clk,
     input rst_n,
@@ -96,6 +98,14 @@ module jl2_mshr #(
     output [LINE_W-1:0] ack_line,
     input               ack_sent,
     input               ack_blocked,
+
+    // Send-time queue check
+    input  [       IQD-1:0] iq_valid_vec,
+    input  [IQD*LINE_W-1:0] iq_line_flat,
+    input                   iq_push_valid,
+    input  [    LINE_W-1:0] iq_push_line,
+    output                  req_queued,
+    output                  ack_queued,
 
     // Fabric grant data and responses
     input               dat_valid,
@@ -442,6 +452,35 @@ module jl2_mshr #(
       retire_idx_reg    <= retire_pick;
     end
   end
+
+  // ==========================================================================
+  // Send-time queue check
+  // ==========================================================================
+  // A bypass offer carries the line of the op at P3, which was looked up
+  // here at P2. Its queue check is made then, against the queue and the push
+  // of that cycle, and registered, which keeps the line compare off the
+  // bypass select. The check is conservative, because an entry that leaves
+  // in the P2 cycle still blocks for one cycle.
+  function queued;
+    input [LINE_W-1:0] line;
+    integer k;
+    begin
+      queued = 1'b0;
+      for (k = 0; k < IQD; k = k + 1) begin
+        if (iq_valid_vec[k] && (iq_line_flat[k*LINE_W+:LINE_W] == line)) queued = 1'b1;
+      end
+    end
+  endfunction
+
+  reg byp_queued_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) byp_queued_reg <= 1'b0;
+    else byp_queued_reg <= queued(lk_line) || (iq_push_valid && (iq_push_line == lk_line));
+  end
+
+  assign req_queued = req_byp ? byp_queued_reg : queued(line_flat[req_cand_reg*LINE_W+:LINE_W]);
+  assign ack_queued = ack_byp ? byp_queued_reg : queued(line_flat[ack_cand_reg*LINE_W+:LINE_W]);
 
   // Fabric request
   assign req_valid = req_live || req_byp;

@@ -3,6 +3,7 @@ rtl/ram/jl2_sram_1r1w.v
 rtl/jl2_amo_alu.v
 rtl/jl2_core_if.v
 rtl/jl2_data_ctrl.v
+rtl/jl2_fabric_in.v
 rtl/jl2_fabric_if.v
 rtl/jl2_inv_queue.v
 rtl/jl2_mshr.v

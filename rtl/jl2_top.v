@@ -247,11 +247,13 @@ module jl2_top #(
   wire                      mshr_req_retain;
   wire                      mshr_req_sent;
   wire                      mshr_req_blocked;
+  wire                      mshr_req_queued;
   wire                      mshr_ack_valid;
   wire [               5:0] mshr_ack_txn;
   wire [        LINE_W-1:0] mshr_ack_line;
   wire                      mshr_ack_sent;
   wire                      mshr_ack_blocked;
+  wire                      mshr_ack_queued;
   wire                      mshr_dat_valid;
   wire [               5:0] mshr_dat_txn;
   wire [        LINE_W-1:0] mshr_dat_line;
@@ -637,6 +639,7 @@ module jl2_top #(
       .WAYS       (WAYS),
       .MSHRS      (MSHRS),
       .VICTIMS    (VICTIMS),
+      .IQ_DEPTH   (IQ_DEPTH),
       .PADDR_WIDTH(PADDR_WIDTH)
   ) u_mshr (
       .clk              (clk),
@@ -705,6 +708,12 @@ module jl2_top #(
       .ack_line         (mshr_ack_line),
       .ack_sent         (mshr_ack_sent),
       .ack_blocked      (mshr_ack_blocked),
+      .iq_valid_vec     (iq_valid_vec),
+      .iq_line_flat     (iq_line_flat),
+      .iq_push_valid    (iq_push_valid),
+      .iq_push_line     (iq_push_line),
+      .req_queued       (mshr_req_queued),
+      .ack_queued       (mshr_ack_queued),
       .dat_valid        (mshr_dat_valid),
       .dat_txn          (mshr_dat_txn),
       .dat_line         (mshr_dat_line),
@@ -931,11 +940,13 @@ module jl2_top #(
       .mshr_req_txn       (mshr_req_txn),
       .mshr_req_line      (mshr_req_line),
       .mshr_req_retain    (mshr_req_retain),
+      .mshr_req_queued    (mshr_req_queued),
       .mshr_req_sent      (mshr_req_sent),
       .mshr_req_blocked   (mshr_req_blocked),
       .mshr_ack_valid     (mshr_ack_valid),
       .mshr_ack_txn       (mshr_ack_txn),
       .mshr_ack_line      (mshr_ack_line),
+      .mshr_ack_queued    (mshr_ack_queued),
       .mshr_ack_sent      (mshr_ack_sent),
       .mshr_ack_blocked   (mshr_ack_blocked),
       .mshr_dat_valid     (mshr_dat_valid),

@@ -178,4 +178,13 @@ bind jl2_fabric_if jl2_fabric_if_chk #(
     .IQ_DEPTH   (IQ_DEPTH),
     .SNOOP_DEPTH(SNOOP_DEPTH),
     .PADDR_WIDTH(PADDR_WIDTH)
-) u_fabric_if_chk (.*);
+) u_fabric_if_chk (
+    .*,
+    .snp_owed_reg  (u_fabric_in.snp_owed_reg),
+    .snp_held_reg  (u_fabric_in.snp_held_reg),
+    .rsp_owed_reg  (u_fabric_in.rsp_owed_reg),
+    .rsp_held_reg  (u_fabric_in.rsp_held_reg),
+    .dat_owed_reg  (u_fabric_in.dat_owed_reg),
+    .dat_held_reg  (u_fabric_in.dat_held_reg),
+    .rspq_valid_reg(u_fabric_in.rspq_valid_reg)
+);
