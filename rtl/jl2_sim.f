@@ -16,6 +16,7 @@ rtl/jl2_req_data.v
 rtl/jl2_req_decide.v
 rtl/jl2_req_pipe.v
 rtl/jl2_snoop.v
+rtl/jl2_snoop_lookup.v
 rtl/jl2_tag_array.v
 rtl/jl2_top.v
 rtl/jl2_victim_buf.v

@@ -97,7 +97,6 @@ module jl2_snoop #(
   // Constants
   // --------------------------------------------------------------------------
   localparam SD = SNOOP_DEPTH;
-  localparam IQ_ENABLED = (IQ_DEPTH > 0);
   localparam LINE_BITS = `JL2_LINE_BITS;
   localparam BEAT_BITS = `JL2_BEAT_BITS;
 
@@ -243,137 +242,56 @@ module jl2_snoop #(
   assign tag_snp_rd_set = l0_set;
 
   // --------------------------------------------------------------------------
-  // L0 to L1 registers
+  // Lookup stage L1
   // --------------------------------------------------------------------------
-  // The RAM returns the row as it was before a write in the read cycle, so
-  // that write is captured here and replaces the row at L1.
-  reg              l1_valid_reg;
-  reg [  SQ_W-1:0] l1_entry_reg;
-  reg [LINE_W-1:0] l1_line_reg;
-  reg              l1_op_reg;
-  reg              l1_fwd_reg;
-  reg [ ROW_W-1:0] l1_fwd_row_reg;
+  wire            l1_valid;
+  wire [SQ_W-1:0] l1_entry;
+  wire            l1_retry;
+  wire            l1_need_op;
+  wire            l1_answer;
+  wire [     2:0] l1_rsp_state;
+  wire            l1_rsp_data;
+  wire            l1_vb_copy;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      l1_valid_reg <= 1'b0;
-      l1_fwd_reg   <= 1'b0;
-    end else begin
-      l1_valid_reg <= l0_fire;
-      l1_fwd_reg   <= l0_fire && tag_wr_en && (tag_wr_set == l0_set);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (l0_fire) begin
-      l1_entry_reg <= l0_entry;
-      l1_line_reg  <= l0_line;
-      l1_op_reg    <= l0_op;
-    end
-    if (tag_wr_en) l1_fwd_row_reg <= tag_wr_row;
-  end
-
-  // --------------------------------------------------------------------------
-  // Lookup stage L1: compare tags, victims and queued lines
-  // --------------------------------------------------------------------------
-  // The tag view includes every write up to the previous cycle, as do the
-  // registered victim and queue vectors, so a line that moves in this cycle
-  // is seen in its old place only.
-  wire [  ROW_W-1:0] l1_row = l1_fwd_reg ? l1_fwd_row_reg : tag_snp_rd_row;
-  wire [  TAG_W-1:0] l1_tag = l1_line_reg[LINE_W-1:SET_W];
-
-  reg  [        2:0] tag_state;
-  reg                tag_hit;
-  reg                iq_hit;
-  reg  [VICTIMS-1:0] vb_match;
-  reg                vb_hit;
-  reg  [  VIC_W-1:0] vb_idx;
-  reg  [        2:0] vb_state;
-  reg                vb_ready;
-  reg                vb_found;
-  reg                wr_keeps_shared;
-
-  always @* begin : l1_compare
-    integer w;
-    tag_state = `JL2_ST_I;
-    tag_hit   = 1'b0;
-    for (w = 0; w < WAYS; w = w + 1) begin
-      if ((l1_row[w*ENTRY_W+:3] != `JL2_ST_I) && (l1_row[w*ENTRY_W+3+:TAG_W] == l1_tag)) begin
-        tag_state = tag_state | l1_row[w*ENTRY_W+:3];
-        tag_hit   = 1'b1;
-      end
-    end
-
-    wr_keeps_shared = 1'b0;
-    for (w = 0; w < WAYS; w = w + 1) begin
-      if ((tag_wr_row[w*ENTRY_W+:3] == `JL2_ST_S) && (tag_wr_row[w*ENTRY_W+3+:TAG_W] == l1_tag))
-        wr_keeps_shared = 1'b1;
-    end
-
-    iq_hit = 1'b0;
-    for (w = 0; w < IQD; w = w + 1) begin
-      if (IQ_ENABLED && iq_valid_vec[w] && (iq_line_flat[w*LINE_W+:LINE_W] == l1_line_reg))
-        iq_hit = 1'b1;
-    end
-
-    for (w = 0; w < VICTIMS; w = w + 1) begin
-      vb_match[w] = vb_valid_vec[w] && (vb_state_flat[w*3+:3] != `JL2_ST_I) &&
-          (vb_line_flat[w*LINE_W+:LINE_W] == l1_line_reg);
-    end
-    vb_hit   = |vb_match;
-    vb_idx   = {VIC_W{1'b0}};
-    vb_state = `JL2_ST_I;
-    vb_ready = 1'b0;
-    vb_found = 1'b0;
-    for (w = 0; w < VICTIMS; w = w + 1) begin
-      if (vb_match[w] && !vb_found) begin
-        vb_idx   = w[VIC_W-1:0];
-        vb_state = vb_state_flat[w*3+:3];
-        vb_ready = vb_data_vld_vec[w];
-        vb_found = 1'b1;
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // L1 decision
-  // --------------------------------------------------------------------------
-  wire       l1_inv = (l1_op_reg == `JL2_SNP_INV);
-  wire       tag_shared = tag_hit && (tag_state == `JL2_ST_S);
-  wire       vb_dirty = (vb_state == `JL2_ST_O) || (vb_state == `JL2_ST_M);
-  wire       use_tags = !iq_hit && tag_hit;
-  wire       use_vb = !iq_hit && !tag_hit && vb_hit;
-
-  // An early acknowledge needs the line to stay in the tags through this
-  // cycle. When the pipe moves it out right now (eviction to the victim
-  // buffer), the lookup is retried and finds the line in its new place.
-  wire       l1_early = use_tags && tag_shared && l1_inv && IQ_ENABLED && !iq_full;
-  wire       l1_moving = tag_wr_en && (tag_wr_set == l1_line_reg[SET_W-1:0]) && !wr_keeps_shared;
-  wire       l1_push = l1_valid_reg && l1_early && !l1_moving;
-  wire       l1_need_op = l1_valid_reg && use_tags && !(tag_shared && !l1_inv) && !l1_early;
-  wire       l1_vb_apply = l1_valid_reg && use_vb && vb_ready;
-  wire       l1_retry = l1_valid_reg && ((use_vb && !vb_ready) || (l1_early && l1_moving));
-  wire       l1_answer = l1_valid_reg && !l1_need_op && !l1_retry;
-
-  reg  [2:0] l1_rsp_state;
-  reg        l1_rsp_data;
-
-  always @* begin
-    l1_rsp_state = `JL2_ST_I;
-    l1_rsp_data  = 1'b0;
-    if (use_tags && tag_shared && !l1_inv) begin
-      l1_rsp_state = `JL2_ST_S;
-    end else if (use_vb) begin
-      l1_rsp_data = vb_dirty;
-      if (!l1_inv) l1_rsp_state = vb_dirty ? `JL2_ST_O : `JL2_ST_S;
-    end
-  end
-
-  assign iq_push_valid = l1_push;
-  assign iq_push_line  = l1_line_reg;
-  assign vb_snp_valid  = l1_vb_apply;
-  assign vb_snp_idx    = vb_idx;
-  assign vb_snp_op     = l1_op_reg;
+  jl2_snoop_lookup #(
+      .CAPACITY   (CAPACITY),
+      .WAYS       (WAYS),
+      .IQ_DEPTH   (IQ_DEPTH),
+      .VICTIMS    (VICTIMS),
+      .SNOOP_DEPTH(SNOOP_DEPTH),
+      .PADDR_WIDTH(PADDR_WIDTH)
+  ) u_lookup (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .l0_fire        (l0_fire),
+      .l0_entry       (l0_entry),
+      .l0_line        (l0_line),
+      .l0_op          (l0_op),
+      .tag_snp_rd_row (tag_snp_rd_row),
+      .tag_wr_en      (tag_wr_en),
+      .tag_wr_set     (tag_wr_set),
+      .tag_wr_row     (tag_wr_row),
+      .vb_valid_vec   (vb_valid_vec),
+      .vb_line_flat   (vb_line_flat),
+      .vb_state_flat  (vb_state_flat),
+      .vb_data_vld_vec(vb_data_vld_vec),
+      .vb_snp_valid   (vb_snp_valid),
+      .vb_snp_idx     (vb_snp_idx),
+      .vb_snp_op      (vb_snp_op),
+      .iq_valid_vec   (iq_valid_vec),
+      .iq_line_flat   (iq_line_flat),
+      .iq_full        (iq_full),
+      .iq_push_valid  (iq_push_valid),
+      .iq_push_line   (iq_push_line),
+      .result_valid   (l1_valid),
+      .result_entry   (l1_entry),
+      .result_retry   (l1_retry),
+      .result_need_op (l1_need_op),
+      .result_answer  (l1_answer),
+      .result_state   (l1_rsp_state),
+      .result_data    (l1_rsp_data),
+      .result_copy    (l1_vb_copy)
+  );
 
   // --------------------------------------------------------------------------
   // Snoop op offer
@@ -518,7 +436,7 @@ module jl2_snoop #(
       if (look_from_queue && look_onehot[i]) ent_state_next[i*3+:3] = E_LKUP;
 
       // lookup result
-      if (l1_valid_reg && (l1_entry_reg == i[SQ_W-1:0])) begin
+      if (l1_valid && (l1_entry == i[SQ_W-1:0])) begin
         if (l1_retry) begin
           ent_state_next[i*3+:3] = E_LOOK;
         end else if (l1_need_op) begin
@@ -617,7 +535,7 @@ module jl2_snoop #(
     for (i = 0; i < SD; i = i + 1) begin
       if (snp_data_valid && (snp_data_entry == i[SQ_W-1:0]))
         slot_reg[i*LINE_BITS+:LINE_BITS] <= snp_data;
-      else if (l1_vb_apply && vb_dirty && (l1_entry_reg == i[SQ_W-1:0]))
+      else if (l1_vb_copy && (l1_entry == i[SQ_W-1:0]))
         slot_reg[i*LINE_BITS+:LINE_BITS] <= vb_snp_data;
     end
   end

@@ -123,4 +123,9 @@ endmodule
 bind jl2_snoop jl2_snoop_chk #(
     .SNOOP_DEPTH(SNOOP_DEPTH),
     .VICTIMS    (VICTIMS)
-) u_snoop_chk (.*);
+) u_snoop_chk (
+    .*,
+    .l1_valid_reg(u_lookup.l1_valid_reg),
+    .tag_hit     (u_lookup.tag_hit),
+    .vb_hit      (u_lookup.vb_hit)
+);
