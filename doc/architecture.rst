@@ -70,21 +70,26 @@ Request pipeline        jl2_req_pipe,     P0 arbitration and stage registers (jl
 Tag array               jl2_tag_array     Core and snoop tag copies, tag-clearing walk
 Data array              jl2_data_ctrl     Four data banks, data write buffer
 MSHR file               jl2_mshr,         Miss entries, target bookkeeping, way reservation,
-                        jl2_mshr_entry    fill buffer, CompAck and LR hold
-Victim buffer           jl2_victim_buf    Lines on their way to the home, snoop answers for
-                                          them, CLEAN data beats
+                        jl2_mshr_entry,   fill buffer, CompAck and LR hold, round-robin
+                        jl2_rr_pick       picks of the request, CompAck and install candidates
+Victim buffer           jl2_victim_buf,   Lines on their way to the home, snoop answers for
+                        jl2_rr_pick       them, CLEAN data beats
 Snoop engine            jl2_snoop         Snoop queue, lookup, direct answers, snoop ops,
                                           snoop data slots
 Invalidation queue      jl2_inv_queue     Queued SnpInv lines, fence marks, ageing
-Fabric interface        jl2_fabric_if     Six links, credits, send-time queue check, output
-                                          arbitration, inbound routing
+Fabric interface        jl2_fabric_if,    Outbound links, credits, send-time queue check and
+                        jl2_fabric_in     arbitration (jl2_fabric_if), inbound credits,
+                                          registers, response queue and routing
+                                          (jl2_fabric_in)
 Registers               jl2_regs          APB block, error capture, interrupt
 RAM wrapper             jl2_sram_1r1w     Flops or ASAP7 register-file tiles
 Top level               jl2_top           Wiring of the units
 ======================= ================= ===================================================
 
 The file list ``rtl/jl2_rtl.f`` holds the design, and ``rtl/jl2_sim.f``
-adds the behavioural models of the register-file macros for simulation.
+adds the behavioural models of the register-file macros for simulation. Each
+macro model is a shell with the macro's name and ports around the one
+generic model ``jl2_regfile_model``.
 
 2 Parameters
 ============
@@ -359,6 +364,14 @@ and retires the MSHR, and hands the data to the reserved victim slot at P4,
 which sends the two beats with the state read and frees. CLEAN and INVAL on a
 line not in E or M first gain it like PREFETCH_W.
 
+The MSHR file keeps one registered candidate each for the request link, the
+CompAck and the install op. The next candidate is picked round robin,
+starting after the current one, from the entries that will still wait once
+the current one has left, so the link handshake steers only the final
+select. A blocked request or CompAck is offered again only when no other
+entry waits. Entries retire one per cycle, lowest index first, and entries
+already waiting to retire go before those that finish in the same cycle.
+
 7 Victim buffer
 ===============
 
@@ -381,6 +394,11 @@ leaving I. A CLEANDATA slot is not visible to snoops, but a miss on its line
 waits for it to free, so that only one transaction per line is open. A snoop
 waits for the entry's data, which arrives one cycle after allocation.
 
+The request and data candidates are registered and picked round robin like
+those of the MSHR file. Both beats of one entry are sent before the data
+candidate moves on, and freed entries are released one per cycle, lowest
+index first.
+
 8 Snoop engine
 ==============
 
@@ -390,6 +408,21 @@ vectors and the invalidation queue. The lookup forwards the tag write of the
 same cycle to the set it reads. The MSHR file is not consulted, because the
 home never snoops a line on which this cache has an open transaction, and a
 line held in S under an Upgrade MSHR is in the tags.
+
+The lookup has two stages, listed below. L0 is part of the queue
+(``jl2_snoop``), and L1 is ``jl2_snoop_lookup``.
+
+====== ===================================================================
+Stage  Work
+====== ===================================================================
+L0     Oldest entry waiting for a lookup chosen, or the snoop arriving in
+       this cycle when none waits. Snoop tag read issued. A tag write to
+       the same set in this cycle is captured for forwarding
+L1     Tag row (forwarded or read) compared in all ways, victim buffer and
+       queued lines compared, decision. Invalidation-queue push, victim
+       apply and the copy of dirty victim data into the slot are made in
+       this cycle. The entry moves to answer, snoop op or retry
+====== ===================================================================
 
 A lookup that finds nothing, a queued line, or S under SnpShared answers at
 once. S under SnpInv pushes an invalidation-queue entry and answers I at
@@ -426,19 +459,61 @@ responds when ``iq_marked_pending`` falls.
 10 Fabric interface
 ===================
 
-The fabric interface takes candidates from the MSHR file (requests,
-CompAck), the victim buffer (requests, Writeback data) and the snoop engine
-(SnpResp, snoop data). At send time it checks credit and the invalidation
-queue. A candidate whose only obstacle is a queued line is reported blocked,
-which promotes the apply. Output order is SnpResp before CompAck on
-``m_rsp``, snoop data before Writeback data on ``m_dat``, and round robin
-between MSHRs and victims on ``m_req``. A CompAck or Writeback beat that has
-lost its link to snoop traffic for 15 credited cycles in a row goes first
-once. Inbound responses enter a two-entry queue and are routed by ``txn``
-bit 5 to the MSHR file or the victim buffer. Grant data goes to the MSHR
-file and snoops to the snoop engine. The interface counts credits, flags
-CRD_OVF and IN_OVF, and returns the inbound credits once the tag-clearing
-walk has ended.
+10.1 Outbound links
+-------------------
+
+The outbound side (``jl2_fabric_if``) takes candidates from the MSHR file
+(requests, CompAck), the victim buffer (requests, Writeback data) and the
+snoop engine (SnpResp, snoop data). It checks credit and the invalidation
+queue at send time and loads the link register, so every message is on its
+link the cycle after it is sent. A candidate whose only obstacle is a queued
+line is reported blocked, which promotes the apply. Output order is SnpResp
+before CompAck on ``m_rsp``, snoop data before Writeback data on ``m_dat``,
+and round robin between MSHRs and victims on ``m_req``. A CompAck or
+Writeback beat that has lost its link to snoop traffic for 15 credited
+cycles in a row goes first once. The interface counts credits and flags
+CRD_OVF.
+
+The MSHR file and the victim buffer offer one registered candidate per link,
+picked round robin from the entries with a message pending. The MSHR file
+also offers two bypass candidates. A new entry offers its request at its own
+P3 when no other request waits, and an install without targets offers its
+CompAck at its own P3 when no other CompAck waits. Each bypass saves one
+cycle of the miss loop (section 12.3).
+
+The MSHR file makes the queue check of its own candidates. A registered
+candidate is compared with the queue of the send cycle. A bypass candidate
+carries the line of the op at P3, which the MSHR file looked up at P2, so
+its check is made at P2, against the queue and the push of that cycle, and
+registered. The check is conservative, because the queue at P3 holds no
+line that was neither queued nor pushed at P2. An entry that leaves the
+queue at P2 blocks the bypass for one cycle. The victim buffer candidates
+are checked in the fabric interface. The timing of a request sent by bypass
+is listed below.
+
+===== =================== ==================================================
+Cycle Unit                Work
+===== =================== ==================================================
+a−1   MSHR file           P2 of the missing op. Line compared with the
+                          queued lines and the push of this cycle, result
+                          registered
+a     MSHR file, fabric   P3, entry allocated and offered by bypass. Credit
+      interface           and the registered queue check decide the send,
+                          the link register is loaded
+a+1                       ReadShared, ReadUnique, Upgrade or Writeback on
+                          ``m_req``
+===== =================== ==================================================
+
+10.2 Inbound links
+------------------
+
+The inbound side (``jl2_fabric_in``) counts the credits it has returned and
+those the home still holds on each link, and returns its buffer space once
+the tag-clearing walk has ended. A message that arrives with no credit held
+is dropped and reported as IN_OVF to the outbound side, which reports one
+error per cycle. Snoops and grant data are registered once and go to the
+snoop engine and the MSHR file. Inbound responses enter a two-entry queue
+and are routed by ``txn`` bit 5 to the MSHR file or the victim buffer.
 
 11 Errors and reset
 ===================
