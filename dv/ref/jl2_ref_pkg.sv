@@ -38,6 +38,11 @@ package jl2_ref_pkg;
     input bit [511:0] data,
     input longint cycle
   );
+  import "DPI-C" function int jl2_ref_check_mem_line(
+    input longint line,
+    input bit [511:0] data,
+    input longint cycle
+  );
   import "DPI-C" function int jl2_ref_finish(input longint cycle);
   import "DPI-C" function int jl2_ref_errors();
   import "DPI-C" function longint jl2_ref_stat(input int which);
@@ -78,10 +83,24 @@ package jl2_ref_pkg;
     input bit     [511:0] line_flat,
     input int             depth
   );
+  import "DPI-C" function int jl2_coh_line_state(
+    input int     node,
+    input longint line
+  );
   import "DPI-C" function int jl2_coh_finish(input longint cycle);
   import "DPI-C" function int jl2_coh_errors();
   import "DPI-C" function int jl2_coh_caches();
   import "DPI-C" function longint jl2_coh_checks();
+
+  // Invalidation-queue mirror of one cache, by node number
+  import "DPI-C" function int jl2_coh_iq_count(input int node);
+  import "DPI-C" function int jl2_coh_iq_peak(input int node);
+  import "DPI-C" function int jl2_coh_iq_fills(input int node);
+  import "DPI-C" function int jl2_coh_iq_holds(
+    input int     node,
+    input longint line
+  );
+  import "DPI-C" function void jl2_coh_iq_clear();
 
   // Statistic selectors of jl2_ref_stat
   localparam int StatReads = 0;
