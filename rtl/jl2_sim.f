@@ -4,6 +4,7 @@ rtl/jl2_amo_alu.v
 rtl/jl2_core_if.v
 rtl/jl2_data_ctrl.v
 rtl/jl2_fabric_if.v
+rtl/jl2_fabric_in.v
 rtl/jl2_inv_queue.v
 rtl/jl2_mshr.v
 rtl/jl2_mshr_entry.v
@@ -16,10 +17,13 @@ rtl/jl2_req_data.v
 rtl/jl2_req_decide.v
 rtl/jl2_req_lookup.v
 rtl/jl2_req_pipe.v
+rtl/jl2_rr_pick.v
 rtl/jl2_snoop.v
+rtl/jl2_snoop_lookup.v
 rtl/jl2_tag_array.v
 rtl/jl2_top.v
 rtl/jl2_victim_buf.v
 rtl/ram/sim/fakeregfile_128x64.v
 rtl/ram/sim/fakeregfile_32x46.v
 rtl/ram/sim/fakeregfile_64x64.v
+rtl/ram/sim/jl2_regfile_model.v
