@@ -8,8 +8,9 @@
 // ============================================================================
 localparam int FENCE_ITERS       = 1000;  // iterations of each writer-reader pair
 localparam int FENCE_PAIRS       = 2;     // cache p writes, cache 1 - p reads
-localparam int FENCE_B_TAG       = 300;   // first tag of the b lines
-localparam int FENCE_B_SETS      = 96;    // sets the b lines of one pair rotate through
+localparam int FENCE_B_TAG       = 300;   // first tag of the b lines, 1000 tags per pair
+localparam int FENCE_B_SET       = 24;    // first set of the b lines
+localparam int FENCE_B_SETS      = (SETS - FENCE_B_SET < 96) ? SETS - FENCE_B_SET : 96;
 localparam int FENCE_SKEW        = 2;     // snoop of b released after its store, 0 to this
 localparam int FENCE_SPREAD      = 40;    // delay of an early load b, 0 to this
 localparam int FENCE_EARLY_PCT   = 25;    // fence_mp iterations with load b before the FENCE
@@ -93,7 +94,7 @@ function automatic line_t fence_hit(int p, int k);
 endfunction
 
 function automatic line_t fence_b(int p, int i);
-  return line_at(FENCE_B_TAG + i / FENCE_B_SETS, 64 + p * FENCE_B_SETS + i % FENCE_B_SETS);
+  return line_at(FENCE_B_TAG + 1000 * p + i / FENCE_B_SETS, FENCE_B_SET + i % FENCE_B_SETS);
 endfunction
 
 function automatic bit [31:0] fence_word(line_data_t d);
@@ -249,9 +250,8 @@ task automatic fence_mp(bit fences);
   void'($value$plusargs("HITS_OPEN=%d", fence_hits_open));
   sys_need_caches(2, tag, ok);
   if (!ok) return;
-  if (SETS < 64 + FENCE_PAIRS * FENCE_B_SETS) begin
-    tb_error($sformatf("%s needs %0d sets, build has %0d", tag, 64 + FENCE_PAIRS * FENCE_B_SETS,
-                       SETS));
+  if (SETS < 2 * FENCE_B_SET) begin
+    tb_error($sformatf("%s needs %0d sets, build has %0d", tag, 2 * FENCE_B_SET, SETS));
     return;
   end
   iters = FENCE_ITERS;
