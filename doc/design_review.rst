@@ -22,8 +22,8 @@ listed below with its fix and the test or run that covers it.
 ==== ============================================ ======== ======================================== ==========================
 ID   Failing case                                 Severity Fix                                      Test or run
 ==== ============================================ ======== ======================================== ==========================
-R1   A FENCE marked the invalidation queue at     serious  The FENCE marks only after every earlier fence_mp, fence
-     acceptance. A SnpInv queued while an earlier          request has responded
+R1   A FENCE marked the invalidation queue at     serious  The FENCE marks only after every earlier fence_mp (early load b),
+     acceptance. A SnpInv queued while an earlier          request has responded                    fence_mp_nofence, fence
      load was outstanding escaped it, and a load
      after the FENCE read stale data
 R2   A CLEAN made its M line E when the Writeback serious  The line stays M or O, pinned, until its sys_clean_cross_inv,

@@ -50,6 +50,7 @@ small      One cache, CAPACITY 65536, WAYS 4, MSHRS 4, IQ_DEPTH 0, VICTIMS 2,
            SNOOP_DEPTH 2, PADDR_WIDTH 32
 large      One cache, CAPACITY 1048576, WAYS 16, MSHRS 32, PADDR_WIDTH 52
 tiny       Two caches, CAPACITY 256, WAYS 2, MSHRS 2
+iq1        Two caches, IQ_DEPTH 1
 ========== ===================================================================
 
 3 Home model
@@ -377,11 +378,11 @@ hit_rate                Accesses per cycle of back-to-back hits      one (1)
                         lines), printed
 snoop_bound             Largest snoop service time with 16 MSHRs     one (1)
                         busy and hits streaming, printed
-fence_mp                The message-passing pattern across two       two (1)
-                        caches with fences and queued invalidations,
-                        LOAD b outstanding across the FENCE
-fence_mp_nofence        The same pattern without fences, reordering  two (1)
-                        reported
+fence_mp                Message passing across two caches with the   two (1)
+                        SnpInv of a queued at the reader, no
+                        reordering allowed (section 7.1)
+fence_mp_nofence        The same pattern without FENCEs, reordering  two (1)
+                        required (section 7.1)
 sys_upgrade_race        Two S holders store at once, the loser's     two (1)
                         Upgrade answered with data
 sys_snoop_victim        A snoop hits an M line in the victim buffer  two (1)
@@ -427,6 +428,59 @@ model_store_between_loads   LOAD, STORE, LOAD to one line under an S tiny (1 2 3
 
 Tests of the parameter range at its middle, of each cover point and of the
 formal properties are not yet written.
+
+7.1 Message passing and loaded queues
+-------------------------------------
+
+The message-passing tests (``dv/tests/tests_fence.svh``) run two
+writer-reader pairs in turn, cache 0 writing for cache 1 and then the
+reverse, 1000 iterations each by default (``+ITERS``). In iteration *i* the
+reader first loads a until it returns *i* - 1, so it holds a in S. The
+writer then stores a = *i*, issues a FENCE in fence_mp, and stores b = *i*
+to a line that it owns in M and that the reader has never held. The
+reader's load of b is sent at once, and the home holds its snoop of the
+writer until b has been stored. The load therefore misses and returns the
+new b while the SnpInv of a may still wait in the reader's queue. The reader
+loads a after the b data, behind a FENCE in fence_mp. A quarter of the
+fence_mp iterations race load b against the writer instead and leave it open
+across the FENCE. Hits stream on the reader throughout, so that queued
+entries are not applied in idle slots.
+
+Core response stalls (5 % of cycles), credit holds (10 %) and link delays
+of up to one cycle with 5 % stalls are on. Longer delays or more response
+stalls let nearly every entry be applied before the reader sees the new b,
+because the path from the SnpInv of a to the load of a is about 50 cycles
+against the 64-cycle promotion. Whether a FENCE or a load of a found a in
+the queue is read from the queue mirror that ``jl2_sys_iq_chk`` keeps for
+the ownership check. A reordering is a new b followed by an older a. When a
+FENCE of the reader is accepted with a queued, the line-loss notice of a
+must come before the FENCE response. The other checks depend on IQ_DEPTH as
+listed below.
+
+========== =============================================== ===============================
+IQ_DEPTH   fence_mp                                        fence_mp_nofence
+========== =============================================== ===============================
+0          No reordering, a never queued                   No reordering, a never queued
+1          No reordering, a queued, a FENCE found a queued a queued
+2 to 8     No reordering, a queued, a FENCE found a queued At least one reordering
+========== =============================================== ===============================
+
+At IQ_DEPTH 1 every queued entry fills the queue and moves above core
+requests (interface specification, section 7.1), so it is applied before
+the reader can receive the new b. With all stress off, no load of a found a
+queued in 600 iterations at IQ_DEPTH 1, so no reordering is required there.
+
+With ``+IQ_LOAD`` the random tests rand_2c and rand_4c run on a pool of at
+most ten lines, which every cache loads and stores at random while it
+streams hits on the same lines. The test prints the peak occupancy of each
+queue, from the same mirror, and the stale reads counted by the reference
+model. It fails when no queue reached IQ_DEPTH, or the number of lines the
+tags can hold when that is smaller, because a queued line stays in the tags
+until its apply. With IQ_DEPTH 0 it fails when any entry or stale read was
+seen.
+
+The CI runs are listed in ``dv/tests/fence.list``, and longer runs for
+``make regress`` in ``dv/tests/fence_long.list``.
 
 8 Cover points
 ==============

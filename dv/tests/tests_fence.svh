@@ -29,6 +29,7 @@ localparam int IQLOAD_HITS_OPEN  = 4;     // hits outstanding per cache
 line_t  fence_watch     [MAX_CACHES];   // line a read by each cache
 bit     fence_watch_on  [MAX_CACHES];
 bit     fence_queued_acc[MAX_CACHES][longint];  // accept cycles of loads of a while queued
+bit     fence_queued_facc[MAX_CACHES][longint]; // accept cycles of FENCEs while a was queued
 int     fence_queued_fences[MAX_CACHES];        // FENCEs accepted while a was queued
 int     fence_queue_takes[MAX_CACHES];          // times a entered the queue
 
@@ -59,7 +60,10 @@ for (genvar g = 0; g < MAX_CACHES; g++) begin : g_fence_mon
       if (holds && !held) fence_queue_takes[g]++;
       held = holds;
       if (holds && pend_load) fence_queued_acc[g][pend_cycle] = 1'b1;
-      if (holds && pend_fence) fence_queued_fences[g]++;
+      if (holds && pend_fence) begin
+        fence_queued_facc[g][pend_cycle] = 1'b1;
+        fence_queued_fences[g]++;
+      end
     end
   end
 end
@@ -117,6 +121,26 @@ task automatic fence_sync_a(int r, line_t a, int value);
                      fence_word(d)));
 endtask
 
+// FENCE of the reader. When a was queued at its acceptance, the notice of a
+// must come before its response, because a FENCE closes every stale window
+// open at its acceptance.
+task automatic fence_reader_fence(int r, line_t a);
+  int t;
+  core_result_t res;
+  longint notice;
+  nb_simple(r, `JL2_OP_FENCE, '0, t);
+  wait_ticket(t, res);
+  if (!fence_queued_facc[r].exists(res.accept_cycle)) return;
+  fence_queued_facc[r].delete();
+  notice = -1;
+  foreach (inv_log[r][k])
+  if (inv_log[r][k].line == a && inv_log[r][k].cyc >= res.accept_cycle && notice < 0)
+    notice = inv_log[r][k].cyc;
+  check(notice >= 0 && notice < res.first_cycle, $sformatf(
+        "%s: cache %0d FENCE accepted at %0d with a queued answered at %0d, notice of a at %0d",
+        fence_tag, r, res.accept_cycle, res.first_cycle, notice));
+endtask
+
 // ============================================================================
 // One writer-reader pair
 // ============================================================================
@@ -168,7 +192,7 @@ task automatic fence_reader(int p, bit fences, int iters);
       fence_ready[p] = i;
       wait_cycles($urandom % (FENCE_SPREAD + 1));
       nb_load(r, addr_of(b), 0, tb);
-      fence(r, st);
+      fence_reader_fence(r, a);
       nb_load(r, addr_of(a), 0, ta);
       wait_ticket(tb, rb);
       fence_stats[p].early++;
@@ -178,7 +202,7 @@ task automatic fence_reader(int p, bit fences, int iters);
       fence_ready[p] = i;
       nb_load(r, addr_of(b), 0, tb);
       wait_ticket(tb, rb);
-      if (fences) fence(r, st);
+      if (fences) fence_reader_fence(r, a);
       nb_load(r, addr_of(a), 0, ta);
     end
     wait_ticket(ta, ra);
