@@ -480,7 +480,22 @@ until its apply. With IQ_DEPTH 0 it fails when any entry or stale read was
 seen.
 
 The CI runs are listed in ``dv/tests/fence.list``, and longer runs for
-``make regress`` in ``dv/tests/fence_long.list``.
+``make regress`` in ``dv/tests/fence_long.list``. The runs below were made
+with the testbench of build two compiled without C++ optimization, seed 1,
+1000 iterations per pair.
+
+================ ================================================================
+Test             Printed figures
+================ ================================================================
+fence_mp         2000 iterations, 1647 new b (503 early), a queued 2000 times,
+                 712 FENCEs found a queued, 0 reads of a found it, 0 reorderings
+================ ================================================================
+
+Seed 2 of fence_mp_nofence stalls a request of cache 1 and is listed as a
+known failure. A FENCE that responds without waiting for its marked entries
+(mutant 31 of ``dv/mutants/mutants.tsv``) survives fence_mp with the same
+figures, so the marked entry appears to be applied before any later request
+in every run so far.
 
 8 Cover points
 ==============
