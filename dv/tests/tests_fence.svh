@@ -18,7 +18,7 @@ localparam int FENCE_HITS_OPEN   = 10;    // hits outstanding on the reader
 localparam int FENCE_SYNC_LIMIT  = 20 * `JL2_IQ_AGE_LIMIT;  // cycles to see the current a
 
 localparam int IQLOAD_LINES      = 10;    // pool of the loaded-queue mode
-localparam int IQLOAD_HITS_OPEN  = 4;     // hits outstanding per cache
+localparam int IQLOAD_HITS_OPEN  = 8;     // hits outstanding per cache
 
 // ============================================================================
 // Queue mirror at the core ports
@@ -408,7 +408,11 @@ task automatic iqload_setup(output line_t pool[$]);
   lines = (IQLOAD_LINES < SETS * WAYS) ? IQLOAD_LINES : SETS * WAYS;
   pool.delete();
   for (int k = 0; k < lines; k++) pool.push_back(line_at(50 + k / SETS, k % SETS));
+  // Request gaps and response stalls leave idle slots, which drain the
+  // queues, so both are kept low
   cfg_stress(1);
+  cfg.req_gap_pct   = 0;
+  cfg.rsp_stall_pct = 5;
   jl2_ref_pkg::jl2_coh_iq_clear();
 endtask
 
