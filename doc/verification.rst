@@ -477,7 +477,9 @@ queue, from the same mirror, and the stale reads counted by the reference
 model. It fails when no queue reached IQ_DEPTH, or the number of lines the
 tags can hold when that is smaller, because a queued line stays in the tags
 until its apply. With IQ_DEPTH 0 it fails when any entry or stale read was
-seen.
+seen. In build two, seed 1, the queues peaked at 4 of 8 entries with no
+stale read, so the mode fails and is listed as a known failure until its
+traffic keeps the queues loaded.
 
 The CI runs are listed in ``dv/tests/fence.list``, and longer runs for
 ``make regress`` in ``dv/tests/fence_long.list``. The runs below were made
