@@ -366,6 +366,7 @@ module jl2_tests #(
   `include "tests_review.svh"
   `include "tests_model.svh"
   `include "tests_param.svh"
+  `include "tests_maint.svh"
 
   // ==========================================================================
   // Main
