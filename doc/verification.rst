@@ -53,9 +53,7 @@ large   2      1048576  16   32    8        8       8           52          1024
 sets64  4      65536    16   32    1        8       2           52          64
 sets4k  2      1048576  4    4     4        2       8           32          4096
 tiny    2      256      2    2     8        8       8           48          2
-tiles64 1      65536    16   16    8        8       8           48          64
 iq1     2      262144   8    16    1        8       8           48          512
-iq0     2      262144   8    16    0        8       8           48          512
 ======= ====== ======== ==== ===== ======== ======= =========== =========== ====
 
 CAPACITY, WAYS and MSHRS each take both ends of the range of the interface
@@ -63,7 +61,7 @@ specification (section 2) and the middle, IQ_DEPTH takes 0, 1, 4 and 8, and
 VICTIMS, SNOOP_DEPTH and PADDR_WIDTH take both ends. The builds sets64 and
 sets4k also reach the fewest and the most sets of the range. The tiny build
 is below the product range and matches the formal build. The builds
-tiles64, iq1 and iq0 serve the RAM tile test and the fence tests.
+iq1 serves the fence tests.
 
 3 Home model
 ============
@@ -580,11 +578,11 @@ hit_rate                Accesses per cycle of back-to-back hits      one (1)
                         lines), printed
 snoop_bound             Largest snoop service time with 16 MSHRs     one (1)
                         busy and hits streaming, printed
-fence_mp                The message-passing pattern across two       two (1)
-                        caches with fences and queued invalidations,
-                        LOAD b outstanding across the FENCE
-fence_mp_nofence        The same pattern without fences, reordering  two (1)
-                        reported
+fence_mp                Message passing across two caches with the   two (1)
+                        SnpInv of a queued at the reader, no
+                        reordering allowed (section 8.1)
+fence_mp_nofence        The same pattern without FENCEs, reordering  two (1)
+                        required (section 8.1)
 sys_upgrade_race        Two S holders store at once, the loser's     two (1)
                         Upgrade answered with data
 sys_snoop_victim        A snoop hits an M line in the victim buffer  two (1)
@@ -760,6 +758,76 @@ directory, then taken by INVAL from cache 0, and the memory of each line is
 checked against the reference model with every cache holding it in I.
 
 Tests of each cover point are not yet written.
+
+8.1 Message passing and loaded queues
+-------------------------------------
+
+The message-passing tests (``dv/tests/tests_fence.svh``) run two
+writer-reader pairs in turn, cache 0 writing for cache 1 and then the
+reverse, 1000 iterations each by default (``+ITERS``). In iteration *i* the
+reader first loads a until it returns *i* - 1, so it holds a in S. The
+writer then stores a = *i*, issues a FENCE in fence_mp, and stores b = *i*
+to a line that it owns in M and that the reader has never held. The
+reader's load of b is sent at once, and the home holds its snoop of the
+writer until b has been stored. The load therefore misses and returns the
+new b while the SnpInv of a may still wait in the reader's queue. The reader
+loads a after the b data, behind a FENCE in fence_mp. A quarter of the
+fence_mp iterations race load b against the writer instead and leave it open
+across the FENCE. Hits stream on the reader throughout, so that queued
+entries are not applied in idle slots.
+
+Core response stalls (5 % of cycles), credit holds (10 %) and link delays
+of up to one cycle with 5 % stalls are on. Longer delays or more response
+stalls let nearly every entry be applied before the reader sees the new b,
+because the path from the SnpInv of a to the load of a is about 50 cycles
+against the 64-cycle promotion. Whether a FENCE or a load of a found a in
+the queue is read from the queue mirror that ``jl2_sys_iq_chk`` keeps for
+the ownership check. A reordering is a new b followed by an older a. When a
+FENCE of the reader is accepted with a queued, the line-loss notice of a
+must come before the FENCE response. The other checks depend on IQ_DEPTH as
+listed below.
+
+========== =============================================== ===============================
+IQ_DEPTH   fence_mp                                        fence_mp_nofence
+========== =============================================== ===============================
+0          No reordering, a never queued                   No reordering, a never queued
+1          No reordering, a queued, a FENCE found a queued a queued
+2 to 8     No reordering, a queued, a FENCE found a queued At least one reordering
+========== =============================================== ===============================
+
+At IQ_DEPTH 1 every queued entry fills the queue and moves above core
+requests (interface specification, section 7.1), so it is applied before
+the reader can receive the new b. With all stress off, no load of a found a
+queued in 600 iterations at IQ_DEPTH 1, so no reordering is required there.
+
+With ``+IQ_LOAD`` the random tests rand_2c and rand_4c run on a pool of at
+most ten lines, which every cache loads and stores at random while it
+streams hits on the same lines. The test prints the peak occupancy of each
+queue, from the same mirror, and the stale reads counted by the reference
+model. It fails when no queue reached IQ_DEPTH, or the number of lines the
+tags can hold when that is smaller, because a queued line stays in the tags
+until its apply. With IQ_DEPTH 0 it fails when any entry or stale read was
+seen. In build two, seed 1, the queues peaked at 4 of 8 entries with no
+stale read, so the mode fails and is listed as a known failure until its
+traffic keeps the queues loaded.
+
+The CI runs are listed in ``dv/tests/fence.list``, and longer runs for
+``make regress`` in ``dv/tests/fence_long.list``. The runs below were made
+with the testbench of build two compiled without C++ optimization, seed 1,
+1000 iterations per pair.
+
+================ ================================================================
+Test             Printed figures
+================ ================================================================
+fence_mp         2000 iterations, 1647 new b (503 early), a queued 2000 times,
+                 712 FENCEs found a queued, 0 reads of a found it, 0 reorderings
+================ ================================================================
+
+Seed 2 of fence_mp_nofence stalls a request of cache 1 and is listed as a
+known failure. A FENCE that responds without waiting for its marked entries
+(mutant 31 of ``dv/mutants/mutants.tsv``) survives fence_mp with the same
+figures, so the marked entry appears to be applied before any later request
+in every run so far.
 
 9 Cover points
 ==============

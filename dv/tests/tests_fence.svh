@@ -8,8 +8,9 @@
 // ============================================================================
 localparam int FENCE_ITERS       = 1000;  // iterations of each writer-reader pair
 localparam int FENCE_PAIRS       = 2;     // cache p writes, cache 1 - p reads
-localparam int FENCE_B_TAG       = 300;   // first tag of the b lines
-localparam int FENCE_B_SETS      = 96;    // sets the b lines of one pair rotate through
+localparam int FENCE_B_TAG       = 300;   // first tag of the b lines, 1000 tags per pair
+localparam int FENCE_B_SET       = 24;    // first set of the b lines
+localparam int FENCE_B_SETS      = (SETS - FENCE_B_SET < 96) ? SETS - FENCE_B_SET : 96;
 localparam int FENCE_SKEW        = 2;     // snoop of b released after its store, 0 to this
 localparam int FENCE_SPREAD      = 40;    // delay of an early load b, 0 to this
 localparam int FENCE_EARLY_PCT   = 25;    // fence_mp iterations with load b before the FENCE
@@ -17,7 +18,7 @@ localparam int FENCE_HITS_OPEN   = 10;    // hits outstanding on the reader
 localparam int FENCE_SYNC_LIMIT  = 20 * `JL2_IQ_AGE_LIMIT;  // cycles to see the current a
 
 localparam int IQLOAD_LINES      = 10;    // pool of the loaded-queue mode
-localparam int IQLOAD_HITS_OPEN  = 4;     // hits outstanding per cache
+localparam int IQLOAD_HITS_OPEN  = 8;     // hits outstanding per cache
 
 // ============================================================================
 // Queue mirror at the core ports
@@ -28,6 +29,7 @@ localparam int IQLOAD_HITS_OPEN  = 4;     // hits outstanding per cache
 line_t  fence_watch     [MAX_CACHES];   // line a read by each cache
 bit     fence_watch_on  [MAX_CACHES];
 bit     fence_queued_acc[MAX_CACHES][longint];  // accept cycles of loads of a while queued
+bit     fence_queued_facc[MAX_CACHES][longint]; // accept cycles of FENCEs while a was queued
 int     fence_queued_fences[MAX_CACHES];        // FENCEs accepted while a was queued
 int     fence_queue_takes[MAX_CACHES];          // times a entered the queue
 
@@ -58,7 +60,10 @@ for (genvar g = 0; g < MAX_CACHES; g++) begin : g_fence_mon
       if (holds && !held) fence_queue_takes[g]++;
       held = holds;
       if (holds && pend_load) fence_queued_acc[g][pend_cycle] = 1'b1;
-      if (holds && pend_fence) fence_queued_fences[g]++;
+      if (holds && pend_fence) begin
+        fence_queued_facc[g][pend_cycle] = 1'b1;
+        fence_queued_fences[g]++;
+      end
     end
   end
 end
@@ -93,7 +98,7 @@ function automatic line_t fence_hit(int p, int k);
 endfunction
 
 function automatic line_t fence_b(int p, int i);
-  return line_at(FENCE_B_TAG + i / FENCE_B_SETS, 64 + p * FENCE_B_SETS + i % FENCE_B_SETS);
+  return line_at(FENCE_B_TAG + 1000 * p + i / FENCE_B_SETS, FENCE_B_SET + i % FENCE_B_SETS);
 endfunction
 
 function automatic bit [31:0] fence_word(line_data_t d);
@@ -114,6 +119,26 @@ task automatic fence_sync_a(int r, line_t a, int value);
   end while (cycle - start < FENCE_SYNC_LIMIT);
   tb_error($sformatf("%s: cache %0d never read a = %0d, last read %0d", fence_tag, r, value,
                      fence_word(d)));
+endtask
+
+// FENCE of the reader. When a was queued at its acceptance, the notice of a
+// must come before its response, because a FENCE closes every stale window
+// open at its acceptance.
+task automatic fence_reader_fence(int r, line_t a);
+  int t;
+  core_result_t res;
+  longint notice;
+  nb_simple(r, `JL2_OP_FENCE, '0, t);
+  wait_ticket(t, res);
+  if (!fence_queued_facc[r].exists(res.accept_cycle)) return;
+  fence_queued_facc[r].delete();
+  notice = -1;
+  foreach (inv_log[r][k])
+  if (inv_log[r][k].line == a && inv_log[r][k].cyc >= res.accept_cycle && notice < 0)
+    notice = inv_log[r][k].cyc;
+  check(notice >= 0 && notice < res.first_cycle, $sformatf(
+        "%s: cache %0d FENCE accepted at %0d with a queued answered at %0d, notice of a at %0d",
+        fence_tag, r, res.accept_cycle, res.first_cycle, notice));
 endtask
 
 // ============================================================================
@@ -167,7 +192,7 @@ task automatic fence_reader(int p, bit fences, int iters);
       fence_ready[p] = i;
       wait_cycles($urandom % (FENCE_SPREAD + 1));
       nb_load(r, addr_of(b), 0, tb);
-      fence(r, st);
+      fence_reader_fence(r, a);
       nb_load(r, addr_of(a), 0, ta);
       wait_ticket(tb, rb);
       fence_stats[p].early++;
@@ -177,7 +202,7 @@ task automatic fence_reader(int p, bit fences, int iters);
       fence_ready[p] = i;
       nb_load(r, addr_of(b), 0, tb);
       wait_ticket(tb, rb);
-      if (fences) fence(r, st);
+      if (fences) fence_reader_fence(r, a);
       nb_load(r, addr_of(a), 0, ta);
     end
     wait_ticket(ta, ra);
@@ -249,9 +274,8 @@ task automatic fence_mp(bit fences);
   void'($value$plusargs("HITS_OPEN=%d", fence_hits_open));
   sys_need_caches(2, tag, ok);
   if (!ok) return;
-  if (SETS < 64 + FENCE_PAIRS * FENCE_B_SETS) begin
-    tb_error($sformatf("%s needs %0d sets, build has %0d", tag, 64 + FENCE_PAIRS * FENCE_B_SETS,
-                       SETS));
+  if (SETS < 2 * FENCE_B_SET) begin
+    tb_error($sformatf("%s needs %0d sets, build has %0d", tag, 2 * FENCE_B_SET, SETS));
     return;
   end
   iters = FENCE_ITERS;
@@ -384,7 +408,11 @@ task automatic iqload_setup(output line_t pool[$]);
   lines = (IQLOAD_LINES < SETS * WAYS) ? IQLOAD_LINES : SETS * WAYS;
   pool.delete();
   for (int k = 0; k < lines; k++) pool.push_back(line_at(50 + k / SETS, k % SETS));
+  // Request gaps and response stalls leave idle slots, which drain the
+  // queues, so both are kept low
   cfg_stress(1);
+  cfg.req_gap_pct   = 0;
+  cfg.rsp_stall_pct = 5;
   jl2_ref_pkg::jl2_coh_iq_clear();
 endtask
 
