@@ -399,7 +399,7 @@ snoop queue and pipeline state to become inductive, and those were not
 written. The second attempt with abc pdr did not start, because the AIGER
 export found x bits that ``setundef -anyseq`` in the job script did not
 remove, so the induction above is the only attempt that ran. The pdr jobs of dirty
-data and the retire bound were not started in the recorded session, so the
+data and the retire bound were not started in the recorded run, so the
 results script lists those two properties as missing. The harness check of
 the home rules ran without a failure to depth 21, when its time ran out.
 
@@ -1113,3 +1113,63 @@ large  rand_2c 101 to 115     15     0
 sets4k rand_2c 101 to 120     20     0
 tiny   rand_2c 101 to 120     20     0
 ====== ======= ============== ====== ======
+
+11.5 Mutants
+------------
+
+The mutant table ``dv/mutants/mutants.tsv`` lists deliberate test bugs, one
+line of RTL each, with the line, the old and new text, the test that must
+catch it and the recorded result. Rows 1 to 30 were drawn once by
+``dv/mutants/draw.sh`` across the units, half in control logic. Rows 31 and
+up were placed by hand, each to show that a named test catches a fault in
+the logic it targets. ``make mutants`` runs in CI. It applies every row to a
+copy of the tree under ``build/mutants``, builds the configuration of the
+row's test with the C++ unoptimized, and runs the test on seed 1. A failing
+test, assertion or cycle watchdog is a kill. The target fails when a row
+differs from its recorded result, cannot be applied, does not build or hits
+the wall-clock limit. Rows 3 and 14 lost their lines when the victim-buffer
+pick moved into ``jl2_rr_pick`` and the P2 victim validity moved to the
+PLRU, so they keep the result "gone" and are not run.
+
+The last run of ``make mutants`` gave the results below.
+
+========= ===== ===================================================================
+Result    Rows  Row numbers
+========= ===== ===================================================================
+Killed    36    1, 2, 4, 5, 6, 7, 8, 9, 11, 12, 13, 16, 17, 18, 20, 22, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 45, 46, 50, 51, 52, 53, 54, 55
+Survived  14    10, 15, 19, 21, 23, 24, 25, 26, 29, 31, 39, 40, 44, 47
+Gone      2     3, 14
+========= ===== ===================================================================
+
+The survivors are explained below. None has a test or an equivalence proof
+yet, so each stands in the known issues of the README.
+
+====== ======================================================================
+Row    Reason it survives
+====== ======================================================================
+10, 15 The error answers of an MSHR. ``err_mshr_targets`` fails on the
+, 25   unchanged design, so it cannot judge these rows until that fault is
+       fixed. Row 41 is killed by the same test for the same reason, so its
+       kill shows nothing either.
+19, 23 Reset values of a replay flag, a CLEAN pin and a response slot count.
+, 24   Each register is rewritten before its first use after reset in every
+       test, so these may be equivalent. Not proved.
+21     The MSHR drain flag is ORed over all entries, so requests wait for an
+       unrelated drain. Only the timing changes, and no test measures it.
+26     The reset walk of the PLRU bits runs downward and stops after two
+       sets. The other sets keep their power-up bits, which still form a
+       valid tree, and the replacement order after reset is not specified.
+29     The invalidation queue ages downward, so entries are promoted almost
+       at once. Only the time an entry stays queued changes. The loaded-queue
+       mode of the random test is meant to catch it but does not fill the
+       queue yet.
+31     A FENCE that does not wait for its marked entries. The marked entries
+       are applied urgently ahead of the reader's next load in every run of
+       ``fence_mp``, so the wait is not seen at the ports.
+39, 40 The LR CompAck hold limit. The hold in ``lr_hold_expire`` ends by
+       another path, so the test does not see the limit.
+44     The 32-deep macro tiles. ``ram_tiles`` on the large build is needed,
+       and the test used did not reach those tiles.
+47     A miss on a line pinned by an earlier CLEAN. Another guard holds the
+       request back, so the row may be equivalent. Not proved.
+====== ======================================================================

@@ -15,7 +15,7 @@ set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 out=build/mutants
-jobs=${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}
+jobs=${MUTANT_JOBS:-$(nproc)}
 mkdir -p "$out"
 ids=("$@")
 # Rows whose line is gone from the design stay in the table as history
@@ -38,7 +38,7 @@ run_one() {
   work=$out/$id
   rm -rf "$work"
   mkdir -p "$work"
-  cp -r rtl dv Makefile "$work"/
+  tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$work"
 
   # The mutant goes on the recorded line, or on the nearest line that still
   # holds the old text after later edits
@@ -90,7 +90,12 @@ for id in "${ids[@]}"; do
   case $seen in
     killed)
       killed=$((killed + 1))
-      echo "mutant $id: killed by $test"
+      if [ "$recorded" = killed ]; then
+        echo "mutant $id: killed by $test"
+      else
+        bad=$((bad + 1))
+        echo "mutant $id: killed by $test, recorded as $recorded"
+      fi
       ;;
     survived)
       survived=$((survived + 1))
