@@ -176,5 +176,6 @@ Other runs, each with its target:
   is low in that cycle.
 - `jl2_req_pipe.v` is 1,261 lines, most of them ports and instance wiring
   (589 lines of logic).
-- `make test` takes about 11 minutes and CI with the mutants longer, against
-  an aim of ten minutes.
+- `.ci/run` took 29 minutes 46 seconds from a clean clone on an 8-core
+  machine (`make test` about 11 minutes, `make mutants` about 19), against an
+  aim of ten minutes.
