@@ -102,13 +102,14 @@ module jl2_req_arb #(
   wire core_write = (core_op == `JL2_OP_STORE) || (core_op == `JL2_OP_AMO) ||
       (core_op == `JL2_OP_SC);
   wire inst_two = (inst_prim_op == `JL2_OP_LOAD) && inst_prim_size64;
-  wire inst_ok = inst_valid && (!inst_prim_valid || (inst_two ? rsp_avail2 : rsp_avail1)) &&
+  wire inst_rsp_ok = inst_two ? rsp_avail2 : rsp_avail1;
+  wire inst_ok = inst_valid && (!inst_prim_valid || inst_rsp_ok) &&
       !((inst_kind == `JL2_INST_FILL) && wb_hold);
 
   // An install that waits for response slots keeps them from later ops.
   // Otherwise one-beat hits take every freed slot and a 64-byte primary
   // never finds two.
-  wire inst_wait_rsp = inst_valid && inst_prim_valid && !(inst_two ? rsp_avail2 : rsp_avail1);
+  wire inst_wait_rsp = inst_valid && inst_prim_valid && !inst_rsp_ok;
   assign rsp_avail1_low = rsp_avail1 && !inst_wait_rsp;
   assign rsp_avail2_low = rsp_avail2 && !inst_wait_rsp;
 
