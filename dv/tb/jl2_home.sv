@@ -555,7 +555,8 @@ module jl2_home (
     t = act[line];
 
     for (int c = 0; c < NC; c++) begin
-      if (t.to_snoop[c] && !(cfg.snp_hold && cfg.snp_hold_line == line)) begin
+      if (t.to_snoop[c] && !(cfg.snp_hold && cfg.snp_hold_line == line &&
+                             (cfg.snp_hold_cache < 0 || cfg.snp_hold_cache == c))) begin
         d = dir_get(line);
         send_snoop(line, c, t.snp_op, d.owner == c);
         t.to_snoop[c] = 1'b0;

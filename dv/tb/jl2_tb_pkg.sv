@@ -99,6 +99,7 @@ package jl2_tb_pkg;
     bit    home_hold_wb;      // Writebacks wait at the home while set
     bit    snp_hold;          // snoops of snp_hold_line wait at the home while set
     line_t snp_hold_line;
+    int    snp_hold_cache;    // cache whose snoops are held, -1 for every cache
     bit    log_enable;        // keep the fabric message log
     int    timeout_cycles;    // watchdog of one test
   } tb_cfg_t;
@@ -122,6 +123,7 @@ package jl2_tb_pkg;
       home_hold_wb: 0,
       snp_hold: 0,
       snp_hold_line: 0,
+      snp_hold_cache: -1,
       log_enable: 1,
       timeout_cycles: 200000
   };
