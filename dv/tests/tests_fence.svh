@@ -15,6 +15,8 @@ localparam int FENCE_SKEW        = 2;     // snoop of b released after its store
 localparam int FENCE_SPREAD      = 40;    // delay of an early load b, 0 to this
 localparam int FENCE_EARLY_PCT   = 25;    // fence_mp iterations with load b before the FENCE
 localparam int FENCE_HITS_OPEN   = 10;    // hits outstanding on the reader
+localparam int FENCE_FILLS_MAX   = 8;     // lines queued ahead of a
+localparam int FENCE_FILL_SET    = 8;     // first set of those lines
 localparam int FENCE_SYNC_LIMIT  = 20 * `JL2_IQ_AGE_LIMIT;  // cycles to see the current a
 
 localparam int IQLOAD_LINES      = 10;    // pool of the loaded-queue mode
@@ -74,6 +76,7 @@ end
 string fence_tag;
 int fence_skew;                  // writer delay before the b snoop goes out
 int fence_hits_open;
+int fence_fills;                 // lines the writer stores just before a
 int fence_ready  [FENCE_PAIRS];  // reader holds the current a, iteration
 int fence_written[FENCE_PAIRS];  // writer done with b and owns the next, iteration
 bit fence_stop   [FENCE_PAIRS];
@@ -91,6 +94,10 @@ fence_stats_t fence_stats[FENCE_PAIRS];
 
 function automatic line_t fence_a(int p);
   return line_at(11 + p, 5 + 2 * p);
+endfunction
+
+function automatic line_t fence_fill(int p, int k);
+  return line_at(21 + p, FENCE_FILL_SET + k);
 endfunction
 
 function automatic line_t fence_hit(int p, int k);
@@ -119,6 +126,19 @@ task automatic fence_sync_a(int r, line_t a, int value);
   end while (cycle - start < FENCE_SYNC_LIMIT);
   tb_error($sformatf("%s: cache %0d never read a = %0d, last read %0d", fence_tag, r, value,
                      fence_word(d)));
+endtask
+
+// Reader takes every fill line back in S, so the next stores of the writer
+// queue their invalidations ahead of that of a
+task automatic fence_sync_fills(int p, int r);
+  int open_q[$];
+  core_result_t res;
+  for (int k = 0; k < fence_fills; k++) begin
+    int t;
+    nb_load(r, addr_of(fence_fill(p, k)), 0, t);
+    open_q.push_back(t);
+  end
+  while (open_q.size() != 0) wait_ticket(open_q.pop_front(), res);
 endtask
 
 // FENCE of the reader. When a was queued at its acceptance, the notice of a
@@ -151,6 +171,19 @@ task automatic fence_writer(int p, bit fences, int iters);
   for (int i = 1; i <= iters; i++) begin
     while (fence_ready[p] < i && !fence_stop[p]) wait_cycles(1);
     if (fence_stop[p]) return;
+
+    // Fill lines first, so the invalidation of a enters the reader's queue last
+    if (fence_fills > 0) begin
+      int open_q[$];
+      core_result_t res;
+      for (int k = 0; k < fence_fills; k++) begin
+        int t;
+        nb_store(w, addr_of(fence_fill(p, k)), beat_t'(i), 32'h0000_000f, t);
+        open_q.push_back(t);
+      end
+      while (open_q.size() != 0) wait_ticket(open_q.pop_front(), res);
+    end
+
     store(w, addr_of(fence_a(p)), beat_t'(i), 32'h0000_000f, st);
     if (fences) fence(w, st);
     store(w, addr_of(fence_b(p, i)), beat_t'(i), 32'h0000_000f, st);
@@ -179,6 +212,7 @@ task automatic fence_reader(int p, bit fences, int iters);
 
     while (fence_written[p] < i - 1) wait_cycles(1);
     fence_sync_a(r, a, i - 1);
+    fence_sync_fills(p, r);
     b = fence_b(p, i);
     early = fences && ($urandom % 100) < FENCE_EARLY_PCT;
 
@@ -197,7 +231,8 @@ task automatic fence_reader(int p, bit fences, int iters);
       wait_ticket(tb, rb);
       fence_stats[p].early++;
     end else begin
-      cfg.snp_hold_line = b;
+      cfg.snp_hold_line  = b;
+      cfg.snp_hold_cache = p;
       cfg.snp_hold = 1;
       fence_ready[p] = i;
       nb_load(r, addr_of(b), 0, tb);
@@ -272,9 +307,14 @@ task automatic fence_mp(bit fences);
   fence_hits_open = FENCE_HITS_OPEN;
   void'($value$plusargs("SKEW=%d", fence_skew));
   void'($value$plusargs("HITS_OPEN=%d", fence_hits_open));
+
+  // Leave one entry free, because a full queue promotes its applies
+  fence_fills = (IQ_DEPTH > 2) ? IQ_DEPTH - 2 : 0;
+  void'($value$plusargs("FILLS=%d", fence_fills));
+  if (fence_fills > FENCE_FILLS_MAX) fence_fills = FENCE_FILLS_MAX;
   sys_need_caches(2, tag, ok);
   if (!ok) return;
-  if (SETS < 2 * FENCE_B_SET) begin
+  if (SETS < 2 * FENCE_B_SET || FENCE_FILL_SET + FENCE_FILLS_MAX > FENCE_B_SET) begin
     tb_error($sformatf("%s needs %0d sets, build has %0d", tag, 2 * FENCE_B_SET, SETS));
     return;
   end
@@ -300,12 +340,11 @@ task automatic fence_mp(bit fences);
   void'($value$plusargs("REQ_GAP=%d", cfg.req_gap_pct));
   cfg.timeout_cycles   = 1000 * iters + 200_000;
 
-  // a current and shared, the first b owned by the writer
+  // a current and shared
   for (int p = 0; p < FENCE_PAIRS; p++) begin
     line_data_t d;
     store(p, addr_of(fence_a(p)), '0, 32'h0000_000f, st);
     load(1 - p, addr_of(fence_a(p)), 0, d, st);
-    store(p, addr_of(fence_b(p, 1)), '0, 32'h0000_000f, st);
     fence_ready[p] = 0;
     fence_written[p] = 0;
     fence_stop[p] = 0;
@@ -319,6 +358,11 @@ task automatic fence_mp(bit fences);
 
   // The home holds the snoops of one line at a time, so the pairs take turns
   for (int p = 0; p < FENCE_PAIRS; p++) begin
+    // The first b is taken in M just before its pair starts. Taken at the
+    // beginning, it was evicted by the b lines of the other pair, and the
+    // store of the writer then missed.
+    store(p, addr_of(fence_b(p, 1)), '0, 32'h0000_000f, st);
+    wait_quiet();
     fork
       fence_writer(p, fences, iters);
       fence_reader(p, fences, iters);
@@ -344,8 +388,8 @@ task automatic fence_mp(bit fences);
     takes += fence_queue_takes[1-p];
     fences_found += fence_queued_fences[1-p];
   end
-  $display("%s: IQ_DEPTH %0d, %0d iterations, %0d reads found a queued invalidation, %0d reorderings",
-           tag, IQ_DEPTH, total.iters, total.queued, total.reorder);
+  $display("%s: IQ_DEPTH %0d, %0d lines queued ahead of a, %0d iterations, %0d reads found a queued invalidation, %0d reorderings",
+           tag, IQ_DEPTH, fence_fills, total.iters, total.queued, total.reorder);
 
   // Verdict
   check(total.iters == FENCE_PAIRS * iters, $sformatf("%s: %0d of %0d iterations ran", tag,
@@ -389,30 +433,42 @@ endtask
 // ============================================================================
 // Loaded-queue mode of the random tests (+IQ_LOAD)
 // ============================================================================
-// Every cache streams hits on a few shared lines while the others store to
-// them, so SnpInvs find S copies and pile up in busy queues. The tags hold
-// every queued line until its apply, so a queue can fill only up to the
-// lines the cache can hold.
+// Every cache streams hits on a line of its own, which keeps its pipeline
+// free of idle slots, and reloads the shared pool now and then to hold it
+// in S. A burst stores to the whole pool at once, so the SnpInvs of every
+// pool line reach the other caches within a few cycles and pile up in their
+// queues. The tags keep every queued line until its apply, so a queue can
+// fill only up to the pool lines a cache can hold beside its own hit line.
 bit iqload_stop[MAX_CACHES];
+int iqload_bursts[MAX_CACHES];
 
 function automatic bit iqload_on();
   return $test$plusargs("IQ_LOAD") != 0;
 endfunction
 
+function automatic int iqload_lines();
+  return (IQLOAD_LINES < SETS * WAYS - 1) ? IQLOAD_LINES : SETS * WAYS - 1;
+endfunction
+
 function automatic int iqload_target();
-  return (IQ_DEPTH < SETS * WAYS) ? IQ_DEPTH : SETS * WAYS;
+  return (IQ_DEPTH < iqload_lines()) ? IQ_DEPTH : iqload_lines();
+endfunction
+
+// Set 0 holds the hit line of every cache, so the pool starts at slot 1
+function automatic line_t iqload_hit_line(int c);
+  return line_at(90 + c, 0);
 endfunction
 
 task automatic iqload_setup(output line_t pool[$]);
-  int lines;
-  lines = (IQLOAD_LINES < SETS * WAYS) ? IQLOAD_LINES : SETS * WAYS;
   pool.delete();
-  for (int k = 0; k < lines; k++) pool.push_back(line_at(50 + k / SETS, k % SETS));
+  for (int k = 1; k <= iqload_lines(); k++) pool.push_back(line_at(50 + k / SETS, k % SETS));
+
   // Request gaps and response stalls leave idle slots, which drain the
   // queues, so both are kept low
   cfg_stress(1);
   cfg.req_gap_pct   = 0;
   cfg.rsp_stall_pct = 5;
+  for (int c = 0; c < NCACHES; c++) iqload_bursts[c] = 0;
   jl2_ref_pkg::jl2_coh_iq_clear();
 endtask
 
@@ -425,28 +481,39 @@ task automatic iqload_ops(int c, int ops, line_t pool[$]);
     addr_t a;
     pick = $urandom % 100;
     a = addr_of(pool[$urandom%pool.size()], $urandom % 2);
-    if (open_q.size() >= 6) begin
+    while (open_q.size() >= 6) begin
       wait_ticket(open_q.pop_front(), r);
       if (r.status == STATUS_LOST) sys_ops_lost[c]++;
       sys_ops_done[c]++;
     end
-    if (pick < 40) begin
+    if (pick < 35) begin
       nb_load(c, a, 0, t);
-    end else if (pick < 50) begin
+    end else if (pick < 45) begin
       nb_load(c, a, 1, t);
-    end else if (pick < 75) begin
+    end else if (pick < 55) begin
+      // Burst to the whole pool
+      foreach (pool[k]) begin
+        nb_store(c, addr_of(pool[k], $urandom % 2), sys_beat_values(c), 32'hffff_ffff, t);
+        if (k + 1 < pool.size()) open_q.push_back(t);
+      end
+      iqload_bursts[c]++;
+    end else if (pick < 70) begin
       nb_store(c, a, sys_beat_values(c), 32'hffff_ffff, t);
-    end else if (pick < 83) begin
+    end else if (pick < 78) begin
       nb_store(c, a, sys_beat_values(c), sys_word_strobe(), t);
-    end else if (pick < 90) begin
+    end else if (pick < 85) begin
       bit dword;
       dword  = 1'($urandom % 2);
       a[4:0] = dword ? 5'(($urandom % 4) * 8) : 5'(($urandom % 8) * 4);
       nb_amo(c, a, dword, 4'($urandom % 9), {$urandom, $urandom}, t);
-    end else if (pick < 95) begin
+    end else if (pick < 90) begin
       nb_simple(c, `JL2_OP_FENCE, '0, t);
-    end else begin
+    end else if (pick < 95) begin
       nb_simple(c, `JL2_OP_PREFETCH_W, a, t);
+    end else begin
+      // Pause, so the other caches reload the pool before the next burst
+      wait_cycles(20 + $urandom % 40);
+      nb_load(c, a, 0, t);
     end
     open_q.push_back(t);
   end
@@ -458,17 +525,26 @@ task automatic iqload_ops(int c, int ops, line_t pool[$]);
   iqload_stop[c] = 1;
 endtask
 
+// One load in four goes to the pool, the rest hit the cache's own line
 task automatic iqload_hits(int c, line_t pool[$]);
   int open_q[$];
   core_result_t r;
   while (!iqload_stop[c]) begin
     int t;
     if (open_q.size() >= IQLOAD_HITS_OPEN) wait_ticket(open_q.pop_front(), r);
-    nb_load(c, addr_of(pool[$urandom%pool.size()], $urandom % 2), 0, t);
+    if ($urandom % 4 == 0) nb_load(c, addr_of(pool[$urandom%pool.size()], $urandom % 2), 0, t);
+    else nb_load(c, addr_of(iqload_hit_line(c), $urandom % 2), 0, t);
     open_q.push_back(t);
   end
   while (open_q.size() != 0) wait_ticket(open_q.pop_front(), r);
 endtask
+
+function automatic int iqload_total_bursts();
+  int total;
+  total = 0;
+  for (int c = 0; c < NCACHES; c++) total += iqload_bursts[c];
+  return total;
+endfunction
 
 // Peak occupancy from the queue mirror of the ownership check
 task automatic iqload_report(string tag);
@@ -484,8 +560,8 @@ task automatic iqload_report(string tag);
     check(peak >= 0, $sformatf("%s: cache %0d has no queue monitor", tag, c));
     if (peak > best) best = peak;
   end
-  $display("%s: %0d stale reads, queue peak %0d, fill target %0d", tag, stale, best,
-           iqload_target());
+  $display("%s: %0d pool lines, %0d bursts, %0d stale reads, queue peak %0d, fill target %0d",
+           tag, iqload_lines(), iqload_total_bursts(), stale, best, iqload_target());
   if (IQ_DEPTH == 0) begin
     check(best == 0 && stale == 0, $sformatf(
           "%s: IQ_DEPTH 0 but queue peak %0d and %0d stale reads", tag, best, stale));
