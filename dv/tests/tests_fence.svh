@@ -15,11 +15,11 @@ localparam int FENCE_SKEW        = 2;     // snoop of b released after its store
 localparam int FENCE_SPREAD      = 40;    // delay of an early load b, 0 to this
 localparam int FENCE_EARLY_PCT   = 25;    // fence_mp iterations with load b before the FENCE
 localparam int FENCE_HITS_OPEN   = 10;    // hits outstanding on the reader
-localparam int FENCE_FILLS_MAX   = 8;     // lines queued ahead of a
+localparam int FENCE_FILLS_MAX   = 8;     // lines queued ahead of a (+FILLS), none by default
 localparam int FENCE_FILL_SET    = 8;     // first set of those lines
 localparam int FENCE_SYNC_LIMIT  = 20 * `JL2_IQ_AGE_LIMIT;  // cycles to see the current a
 
-localparam int IQLOAD_LINES      = 10;    // pool of the loaded-queue mode
+localparam int IQLOAD_LINES      = 16;    // pool of the loaded-queue mode
 localparam int IQLOAD_HITS_OPEN  = 8;     // hits outstanding per cache
 
 // ============================================================================
@@ -34,6 +34,7 @@ bit     fence_queued_acc[MAX_CACHES][longint];  // accept cycles of loads of a w
 bit     fence_queued_facc[MAX_CACHES][longint]; // accept cycles of FENCEs while a was queued
 int     fence_queued_fences[MAX_CACHES];        // FENCEs accepted while a was queued
 int     fence_queue_takes[MAX_CACHES];          // times a entered the queue
+int     fence_depth_seen[MAX_CACHES][9];        // queue occupancy at FENCE acceptance
 
 for (genvar g = 0; g < MAX_CACHES; g++) begin : g_fence_mon
   if (g < NCACHES) begin : g_on
@@ -62,6 +63,11 @@ for (genvar g = 0; g < MAX_CACHES; g++) begin : g_fence_mon
       if (holds && !held) fence_queue_takes[g]++;
       held = holds;
       if (holds && pend_load) fence_queued_acc[g][pend_cycle] = 1'b1;
+      if (pend_fence) begin
+        int count;
+        count = jl2_ref_pkg::jl2_coh_iq_count(g);
+        if (count >= 0 && count <= 8) fence_depth_seen[g][count]++;
+      end
       if (holds && pend_fence) begin
         fence_queued_facc[g][pend_cycle] = 1'b1;
         fence_queued_fences[g]++;
@@ -172,19 +178,21 @@ task automatic fence_writer(int p, bit fences, int iters);
     while (fence_ready[p] < i && !fence_stop[p]) wait_cycles(1);
     if (fence_stop[p]) return;
 
-    // Fill lines first, so the invalidation of a enters the reader's queue last
-    if (fence_fills > 0) begin
+    // Fill lines and a at once, so their invalidations reach the reader
+    // together. With fill lines queued, the reader applies a before its load
+    // far more often, so none are stored by default.
+    begin
       int open_q[$];
       core_result_t res;
+      int t;
       for (int k = 0; k < fence_fills; k++) begin
-        int t;
         nb_store(w, addr_of(fence_fill(p, k)), beat_t'(i), 32'h0000_000f, t);
         open_q.push_back(t);
       end
+      nb_store(w, addr_of(fence_a(p)), beat_t'(i), 32'h0000_000f, t);
+      open_q.push_back(t);
       while (open_q.size() != 0) wait_ticket(open_q.pop_front(), res);
     end
-
-    store(w, addr_of(fence_a(p)), beat_t'(i), 32'h0000_000f, st);
     if (fences) fence(w, st);
     store(w, addr_of(fence_b(p, i)), beat_t'(i), 32'h0000_000f, st);
     wait_cycles($urandom % (fence_skew + 1));
@@ -308,10 +316,11 @@ task automatic fence_mp(bit fences);
   void'($value$plusargs("SKEW=%d", fence_skew));
   void'($value$plusargs("HITS_OPEN=%d", fence_hits_open));
 
-  // Leave one entry free, because a full queue promotes its applies
-  fence_fills = (IQ_DEPTH > 2) ? IQ_DEPTH - 2 : 0;
+  // A full queue promotes its applies, so one entry is kept free
+  fence_fills = 0;
   void'($value$plusargs("FILLS=%d", fence_fills));
   if (fence_fills > FENCE_FILLS_MAX) fence_fills = FENCE_FILLS_MAX;
+  if (fence_fills > IQ_DEPTH - 2) fence_fills = (IQ_DEPTH > 2) ? IQ_DEPTH - 2 : 0;
   sys_need_caches(2, tag, ok);
   if (!ok) return;
   if (SETS < 2 * FENCE_B_SET || FENCE_FILL_SET + FENCE_FILLS_MAX > FENCE_B_SET) begin
@@ -353,8 +362,10 @@ task automatic fence_mp(bit fences);
     fence_watch_on[1-p] = 1;
     fence_queued_fences[1-p] = 0;
     fence_queue_takes[1-p] = 0;
+    foreach (fence_depth_seen[1-p][n]) fence_depth_seen[1-p][n] = 0;
   end
   wait_quiet();
+  jl2_ref_pkg::jl2_coh_iq_clear();
 
   // The home holds the snoops of one line at a time, so the pairs take turns
   for (int p = 0; p < FENCE_PAIRS; p++) begin
@@ -381,6 +392,8 @@ task automatic fence_mp(bit fences);
              tag, 1 - p, fence_stats[p].iters, fence_stats[p].new_b, fence_stats[p].early,
              fence_queue_takes[1-p], fence_queued_fences[1-p], fence_stats[p].queued,
              fence_stats[p].stale, fence_stats[p].reorder);
+    $display("%s: cache %0d queue peak %0d of %0d, occupancy at FENCE acceptance %p", tag, 1 - p,
+             jl2_ref_pkg::jl2_coh_iq_peak(1 - p), IQ_DEPTH, fence_depth_seen[1-p]);
     total.iters += fence_stats[p].iters;
     total.new_b += fence_stats[p].new_b;
     total.queued += fence_stats[p].queued;
@@ -464,10 +477,16 @@ task automatic iqload_setup(output line_t pool[$]);
   for (int k = 1; k <= iqload_lines(); k++) pool.push_back(line_at(50 + k / SETS, k % SETS));
 
   // Request gaps and response stalls leave idle slots, which drain the
-  // queues, so both are kept low
+  // queues, so both are off. A short fixed home latency brings the SnpInvs
+  // of one burst to the other caches within a few cycles.
   cfg_stress(1);
-  cfg.req_gap_pct   = 0;
-  cfg.rsp_stall_pct = 5;
+  cfg.req_gap_pct      = 0;
+  cfg.rsp_stall_pct    = 0;
+  cfg.home_random      = 0;
+  cfg.home_latency     = 2;
+  cfg.home_reorder_pct = 0;
+  cfg.noc_delay_max    = 1;
+  cfg.noc_stall_pct    = 5;
   for (int c = 0; c < NCACHES; c++) iqload_bursts[c] = 0;
   jl2_ref_pkg::jl2_coh_iq_clear();
 endtask
@@ -525,14 +544,14 @@ task automatic iqload_ops(int c, int ops, line_t pool[$]);
   iqload_stop[c] = 1;
 endtask
 
-// One load in four goes to the pool, the rest hit the cache's own line
+// One load in three goes to the pool, the rest hit the cache's own line
 task automatic iqload_hits(int c, line_t pool[$]);
   int open_q[$];
   core_result_t r;
   while (!iqload_stop[c]) begin
     int t;
     if (open_q.size() >= IQLOAD_HITS_OPEN) wait_ticket(open_q.pop_front(), r);
-    if ($urandom % 4 == 0) nb_load(c, addr_of(pool[$urandom%pool.size()], $urandom % 2), 0, t);
+    if ($urandom % 3 == 0) nb_load(c, addr_of(pool[$urandom%pool.size()], $urandom % 2), 0, t);
     else nb_load(c, addr_of(iqload_hit_line(c), $urandom % 2), 0, t);
     open_q.push_back(t);
   end
