@@ -769,17 +769,22 @@ reader first loads a until it returns *i* - 1, so it holds a in S. The
 writer then stores a = *i*, issues a FENCE in fence_mp, and stores b = *i*
 to a line that it owns in M and that the reader has never held. The
 reader's load of b is sent at once, and the home holds its snoop of the
-writer until b has been stored. The load therefore misses and returns the
-new b while the SnpInv of a may still wait in the reader's queue. The reader
-loads a after the b data, behind a FENCE in fence_mp. A quarter of the
-fence_mp iterations race load b against the writer instead and leave it open
-across the FENCE. Hits stream on the reader throughout, so that queued
-entries are not applied in idle slots.
+writer for b until b has been stored. The load therefore misses and returns
+the new b while the SnpInv of a may still wait in the reader's queue. The
+reader loads a after the b data, behind a FENCE in fence_mp. A quarter of
+the fence_mp iterations race load b against the writer instead and leave it
+open across the FENCE. Ten hits stay outstanding on the reader throughout,
+so that queued entries are not applied in idle slots.
+
+The home holds only the snoops of b that go to the writer. A store of b
+that misses then still invalidates the reader, and the pair cannot deadlock
+in the testbench. The writer takes its first b in M just before its pair
+starts, because the b lines of the first pair evict a line taken earlier.
 
 Core response stalls (5 % of cycles), credit holds (10 %) and link delays
 of up to one cycle with 5 % stalls are on. Longer delays or more response
 stalls let nearly every entry be applied before the reader sees the new b,
-because the path from the SnpInv of a to the load of a is about 50 cycles
+because the path from the SnpInv of a to the load of a is about 60 cycles
 against the 64-cycle promotion. Whether a FENCE or a load of a found a in
 the queue is read from the queue mirror that ``jl2_sys_iq_chk`` keeps for
 the ownership check. A reordering is a new b followed by an older a. When a
@@ -797,37 +802,62 @@ IQ_DEPTH   fence_mp                                        fence_mp_nofence
 
 At IQ_DEPTH 1 every queued entry fills the queue and moves above core
 requests (interface specification, section 7.1), so it is applied before
-the reader can receive the new b. With all stress off, no load of a found a
-queued in 600 iterations at IQ_DEPTH 1, so no reordering is required there.
+the reader can receive the new b, and no reordering is required there.
 
-With ``+IQ_LOAD`` the random tests rand_2c and rand_4c run on a pool of at
-most ten lines, which every cache loads and stores at random while it
-streams hits on the same lines. The test prints the peak occupancy of each
-queue, from the same mirror, and the stale reads counted by the reference
-model. It fails when no queue reached IQ_DEPTH, or the number of lines the
-tags can hold when that is smaller, because a queued line stays in the tags
+Each test prints, per reader, the iterations, the loads of b that returned
+the new value, the times a entered the queue, the FENCEs and loads of a
+that found a queued, the stale loads of a and the reorderings, then the
+queue peak and the queue occupancy at each FENCE acceptance of that cache.
+With ``+FILLS=n`` the writer also stores n lines that the reader holds in
+S together with a, so that up to seven entries are queued with a.
+
+With ``+IQ_LOAD`` the random tests rand_2c and rand_4c run on a pool of up
+to 16 lines, fewer when the tags cannot hold them beside one hit line per
+cache. Every cache streams loads, two in three to a line of its own in set 0
+and one in three to the pool, so it holds most pool lines in S while its
+pipeline stays busy. One random operation in ten is a burst that stores to
+every pool line at once. Request gaps and core response stalls are off and
+the home answers after a fixed two cycles, so the SnpInvs of one burst
+reach the other caches within a few cycles. The test prints the peak
+occupancy of each queue, from the same mirror, and the stale reads counted
+by the reference model. It fails when no queue reached IQ_DEPTH, or the
+pool size when that is smaller, because a queued line stays in the tags
 until its apply. With IQ_DEPTH 0 it fails when any entry or stale read was
-seen. In build two, seed 1, the queues peaked at 4 of 8 entries with no
-stale read, so the mode fails and is listed as a known failure until its
-traffic keeps the queues loaded.
+seen.
 
 The CI runs are listed in ``dv/tests/fence.list``, and longer runs for
 ``make regress`` in ``dv/tests/fence_long.list``. The runs below were made
-with the testbench of build two compiled without C++ optimization, seed 1,
-1000 iterations per pair.
+with the default testbench builds, 1000 iterations per pair. The figures of
+both pairs are added up.
 
-================ ================================================================
-Test             Printed figures
-================ ================================================================
-fence_mp         2000 iterations, 1647 new b (503 early), a queued 2000 times,
-                 712 FENCEs found a queued, 0 reads of a found it, 0 reorderings
-================ ================================================================
+================ ====== ==== ========== ======= ============ ============ ===========
+Test             Build  Seed Iterations New b   FENCEs with  Loads of a   Reorderings
+                                                a queued     with a
+                                                             queued
+================ ====== ==== ========== ======= ============ ============ ===========
+fence_mp         two    1    2000       1651    733          0            0
+fence_mp         two    2    2000       1643    718          0            0
+fence_mp_nofence two    1    2000       2000    none issued  457          400
+fence_mp_nofence two    2    2000       2000    none issued  488          429
+================ ====== ==== ========== ======= ============ ============ ===========
 
-Seed 2 of fence_mp_nofence stalls a request of cache 1 and is listed as a
-known failure. A FENCE that responds without waiting for its marked entries
-(mutant 31 of ``dv/mutants/mutants.tsv``) survives fence_mp with the same
-figures, so the marked entry appears to be applied before any later request
-in every run so far.
+The loaded-queue runs gave the figures below.
+
+================ ====== ==== ============ ============= ============
+Test             Build  Seed Queue peak   Times full    Stale reads
+================ ====== ==== ============ ============= ============
+rand_2c          two    1    8 of 8       3             0
+================ ====== ==== ============ ============= ============
+
+A FENCE that responds without waiting for its marked entries (mutant 31 of
+``dv/mutants/mutants.tsv``) still survives fence_mp. A FENCE of the reader
+waits for the responses of the ten hits outstanding before it, and the
+marked entries are applied in the idle slots of that wait. With six fill
+lines (``+FILLS=6``, 150 iterations per pair, no response stalls) 36 FENCEs
+of the reader were accepted with seven entries queued, and the mutant still
+survived. With fewer hits outstanding the entries are applied before the
+FENCE is accepted. A test that keeps the pipeline busy with snoop ops
+across the FENCE is needed and not yet written.
 
 9 Cover points
 ==============
@@ -1160,12 +1190,13 @@ Row    Reason it survives
        sets. The other sets keep their power-up bits, which still form a
        valid tree, and the replacement order after reset is not specified.
 29     The invalidation queue ages downward, so entries are promoted almost
-       at once. Only the time an entry stays queued changes. The loaded-queue
-       mode of the random test is meant to catch it but does not fill the
-       queue yet.
+       at once. Only the time an entry stays queued changes, and rand_2c on
+       tiny does not measure it. fence_mp_nofence, which needs an entry to
+       stay queued, has not been run against this row.
 31     A FENCE that does not wait for its marked entries. The marked entries
-       are applied urgently ahead of the reader's next load in every run of
-       ``fence_mp``, so the wait is not seen at the ports.
+       are applied in the idle slots while the FENCE waits for the earlier
+       hits to respond, even with seven entries queued (section 8.1), so
+       the wait is not seen at the ports.
 39, 40 The LR CompAck hold limit. The hold in ``lr_hold_expire`` ends by
        another path, so the test does not see the limit.
 44     The 32-deep macro tiles. ``ram_tiles`` on the large build is needed,
