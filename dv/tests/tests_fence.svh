@@ -392,8 +392,14 @@ task automatic fence_mp(bit fences);
              tag, 1 - p, fence_stats[p].iters, fence_stats[p].new_b, fence_stats[p].early,
              fence_queue_takes[1-p], fence_queued_fences[1-p], fence_stats[p].queued,
              fence_stats[p].stale, fence_stats[p].reorder);
-    $display("%s: cache %0d queue peak %0d of %0d, occupancy at FENCE acceptance %p", tag, 1 - p,
-             jl2_ref_pkg::jl2_coh_iq_peak(1 - p), IQ_DEPTH, fence_depth_seen[1-p]);
+    begin
+      string counts;
+      counts = "";
+      for (int n = 0; n <= IQ_DEPTH && n < 9; n++)
+        counts = {counts, $sformatf(" %0d:%0d", n, fence_depth_seen[1-p][n])};
+      $display("%s: cache %0d queue peak %0d of %0d, entries at its FENCE acceptances (entries:FENCEs)%s",
+               tag, 1 - p, jl2_ref_pkg::jl2_coh_iq_peak(1 - p), IQ_DEPTH, counts);
+    end
     total.iters += fence_stats[p].iters;
     total.new_b += fence_stats[p].new_b;
     total.queued += fence_stats[p].queued;
