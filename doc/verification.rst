@@ -839,6 +839,8 @@ fence_mp         two    1    2000       1651    733          0            0
 fence_mp         two    2    2000       1643    718          0            0
 fence_mp_nofence two    1    2000       2000    none issued  457          400
 fence_mp_nofence two    2    2000       2000    none issued  488          429
+fence_mp         iq1    1    2000       1658    59           0            0
+fence_mp_nofence iq1    1    2000       2000    none issued  0            0
 ================ ====== ==== ========== ======= ============ ============ ===========
 
 The loaded-queue runs gave the figures below.
@@ -847,6 +849,7 @@ The loaded-queue runs gave the figures below.
 Test             Build  Seed Queue peak   Times full    Stale reads
 ================ ====== ==== ============ ============= ============
 rand_2c          two    1    8 of 8       3             0
+rand_2c          iq1    1    1 of 1       444           0
 ================ ====== ==== ============ ============= ============
 
 A FENCE that responds without waiting for its marked entries (mutant 31 of
