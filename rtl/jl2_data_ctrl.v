@@ -14,11 +14,13 @@ module jl2_data_ctrl #(
     input rst_n,
 
     // P3 read, data at P4
-    input  [               1:0] rd_en,
-    input  [         SET_W-1:0] rd_set,
-    input  [         WAY_W-1:0] rd_way,
-    output [`JL2_BEAT_BITS-1:0] rd_data0,
-    output [`JL2_BEAT_BITS-1:0] rd_data1,
+    input  [                      1:0] rd_en,
+    input  [                SET_W-1:0] rd_set,
+    input  [                WAY_W-1:0] rd_way,
+    input  [`JL2_DATA_BANKS*SET_W-1:0] rd_bank_set,
+    input  [`JL2_DATA_BANKS*WAY_W-1:0] rd_bank_way,
+    output [       `JL2_BEAT_BITS-1:0] rd_data0,
+    output [       `JL2_BEAT_BITS-1:0] rd_data1,
 
     // P3 install write
     input [               1:0] wr_en,
@@ -43,7 +45,7 @@ module jl2_data_ctrl #(
   // --------------------------------------------------------------------------
   localparam DROW_W = (SET_W > 1) ? (SET_W - 1 + WAY_W) : WAY_W;
   localparam BANK_ROWS = (SETS / 2) * WAYS;
-  localparam BANKS = 4;
+  localparam BANKS = `JL2_DATA_BANKS;
   localparam BEAT_W = `JL2_BEAT_BITS;
   localparam KEY_W = SET_W + WAY_W + 1;
   localparam WB_ENTRIES = 8;
@@ -276,15 +278,12 @@ module jl2_data_ctrl #(
   // ==========================================================================
   // Banks
   // ==========================================================================
-  wire [DROW_W-1:0] rd_row;
   wire [DROW_W-1:0] wr_row;
 
   generate
     if (SET_W > 1) begin : g_set_row
-      assign rd_row = {rd_set[SET_W-1:1], rd_way};
       assign wr_row = {wr_set[SET_W-1:1], wr_way};
     end else begin : g_way_row
-      assign rd_row = rd_way;
       assign wr_row = wr_way;
     end
   endgenerate
@@ -297,6 +296,19 @@ module jl2_data_ctrl #(
       localparam BANK_PARITY = bank_index / 2;
 
       wire bank_rd_en = rd_en[BANK_BEAT] & (rd_set[0] == BANK_PARITY[0]);
+      /* verilator lint_off UNUSEDSIGNAL */  // set bit 0 picks the bank and comes from rd_set
+      wire [SET_W-1:0] bank_rd_set = rd_bank_set[bank_index*SET_W+:SET_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [WAY_W-1:0] bank_rd_way = rd_bank_way[bank_index*WAY_W+:WAY_W];
+      wire [DROW_W-1:0] bank_rd_row;
+
+      // The bank takes its read row from its own address copy
+      if (SET_W > 1) begin : g_set_row
+        assign bank_rd_row = {bank_rd_set[SET_W-1:1], bank_rd_way};
+      end else begin : g_way_row
+        assign bank_rd_row = bank_rd_way;
+      end
+
       wire bank_wr_en = install_bank[bank_index] | drain_en[bank_index];
       wire [DROW_W-1:0] bank_wr_row = install_bank[bank_index] ? wr_row : drain_row[bank_index];
       wire [BEAT_W-1:0] bank_wr_data = install_bank[bank_index] ?
@@ -308,7 +320,7 @@ module jl2_data_ctrl #(
       ) u_bank (
           .clk    (clk),
           .rd_en  (bank_rd_en),
-          .rd_addr(rd_row),
+          .rd_addr(bank_rd_row),
           .rd_data(bank_rd_data[bank_index]),
           .wr_en  (bank_wr_en),
           .wr_addr(bank_wr_row),

@@ -37,24 +37,26 @@ module jl2_req_pipe #(
     output [ROW_W-1:0] tag_wr_row,
 
     // data array controller
-    output [      1:0] dc_rd_en,
-    output [SET_W-1:0] dc_rd_set,
-    output [WAY_W-1:0] dc_rd_way,
-    input  [    255:0] dc_rd_data0,
-    input  [    255:0] dc_rd_data1,
-    output [      1:0] dc_wr_en,
-    output [SET_W-1:0] dc_wr_set,
-    output [WAY_W-1:0] dc_wr_way,
-    output [    511:0] dc_wr_data,
-    output             dc_wb_push_valid,
-    output [SET_W-1:0] dc_wb_push_set,
-    output [WAY_W-1:0] dc_wb_push_way,
-    output             dc_wb_push_beat,
-    output [    255:0] dc_wb_push_data,
-    input              dc_wb_hold,
-    output             dc_wb_kill_valid,
-    output [SET_W-1:0] dc_wb_kill_set,
-    output [WAY_W-1:0] dc_wb_kill_way,
+    output [                      1:0] dc_rd_en,
+    output [                SET_W-1:0] dc_rd_set,
+    output [                WAY_W-1:0] dc_rd_way,
+    output [`JL2_DATA_BANKS*SET_W-1:0] dc_rd_bank_set,
+    output [`JL2_DATA_BANKS*WAY_W-1:0] dc_rd_bank_way,
+    input  [                    255:0] dc_rd_data0,
+    input  [                    255:0] dc_rd_data1,
+    output [                      1:0] dc_wr_en,
+    output [                SET_W-1:0] dc_wr_set,
+    output [                WAY_W-1:0] dc_wr_way,
+    output [                    511:0] dc_wr_data,
+    output                             dc_wb_push_valid,
+    output [                SET_W-1:0] dc_wb_push_set,
+    output [                WAY_W-1:0] dc_wb_push_way,
+    output                             dc_wb_push_beat,
+    output [                    255:0] dc_wb_push_data,
+    input                              dc_wb_hold,
+    output                             dc_wb_kill_valid,
+    output [                SET_W-1:0] dc_wb_kill_set,
+    output [                WAY_W-1:0] dc_wb_kill_way,
 
     // core interface
     input                    core_creq_valid,
@@ -366,6 +368,12 @@ module jl2_req_pipe #(
   reg p3_valid_reg;
   reg [1:0] p3_class_reg;
   reg [PADDR_WIDTH-1:0] p3_addr_reg;
+  reg [SET_W-1:0] p3_tag_set_reg;
+  reg [SET_W-1:0] p3_data_set_reg;
+  reg [LINE_W-1:0] p3_hazard_line_reg;
+  reg [LINE_W-1:0] p3_alloc_line_reg;
+  reg [LINE_W-1:0] p3_book_line_reg;
+  reg [LINE_W-1:0] p3_drop_line_reg;
   reg p3_park_reg;
   reg [3:0] p3_op_reg;
   reg [5:0] p3_id_reg;
@@ -423,7 +431,7 @@ module jl2_req_pipe #(
 
   wire [LINE_W-1:0] p1_line = p1_addr_reg[PADDR_WIDTH-1:6];
   wire [LINE_W-1:0] p2_line = p2_addr_reg[PADDR_WIDTH-1:6];
-  wire [LINE_W-1:0] p3_line = p3_addr_reg[PADDR_WIDTH-1:6];
+  wire [LINE_W-1:0] p3_line = p3_hazard_line_reg;
   wire [SET_W-1:0] p1_set = p1_line[SET_W-1:0];
   wire [SET_W-1:0] p2_set = p2_line[SET_W-1:0];
   wire [SET_W-1:0] p3_set = p3_line[SET_W-1:0];
@@ -924,7 +932,6 @@ module jl2_req_pipe #(
 
   always @(posedge clk) begin
     p3_class_reg          <= p2_class_reg;
-    p3_addr_reg           <= p2_addr_reg;
     p3_op_reg             <= p2_op_reg;
     p3_id_reg             <= p2_id_reg;
     p3_size_reg           <= p2_size_reg;
@@ -941,7 +948,6 @@ module jl2_req_pipe #(
     p3_tag_write_reg      <= d_tag_write;
     p3_tag_row_reg        <= d_tag_row;
     p3_read_beats_reg     <= d_read_beats;
-    p3_read_way_reg       <= d_read_way;
     p3_fill_write_reg     <= d_fill_write;
     p3_kill_reg           <= d_kill;
     p3_kill_way_reg       <= d_kill_way;
@@ -1000,6 +1006,67 @@ module jl2_req_pipe #(
     p4_tag_row_reg        <= p3_tag_row_reg;
   end
 
+  // --------------------------------------------------------------------------
+  // P3 address copies
+  // --------------------------------------------------------------------------
+  // Each consumer group takes its own copy of the P3 set or line, loaded from
+  // the P2 address, so no flop drives more than a few dozen loads. The keep
+  // attribute goes on the always blocks, because read_slang passes it to the
+  // flop cell only from there, and opt_merge would fold the copies into one.
+  (* keep *)
+  always @(posedge clk) begin
+    p3_addr_reg     <= p2_addr_reg;
+    p3_read_way_reg <= d_read_way;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    p3_tag_set_reg <= p2_set;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    p3_data_set_reg <= p2_set;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    p3_hazard_line_reg <= p2_line;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    p3_alloc_line_reg <= p2_line;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    p3_book_line_reg <= p2_line;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    p3_drop_line_reg <= p2_line;
+  end
+
+  // One set and way copy per data bank, for the read address of its tiles
+  genvar bank;
+  generate
+    for (bank = 0; bank < `JL2_DATA_BANKS; bank = bank + 1) begin : g_bank_addr
+      reg [SET_W-1:0] set_reg;
+      reg [WAY_W-1:0] way_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        set_reg <= p2_set;
+        way_reg <= d_read_way;
+      end
+
+      assign dc_rd_bank_set[bank*SET_W+:SET_W] = set_reg;
+      assign dc_rd_bank_way[bank*WAY_W+:WAY_W] = way_reg;
+    end
+  endgenerate
+
   // ==========================================================================
   // P3 actions
   // ==========================================================================
@@ -1026,23 +1093,23 @@ module jl2_req_pipe #(
   );
 
   assign tag_wr_en              = p3_valid_reg && p3_tag_write_reg;
-  assign tag_wr_set             = p3_set;
+  assign tag_wr_set             = p3_tag_set_reg;
   assign tag_wr_row             = p3_tag_row_reg;
 
   assign dc_rd_en               = p3_valid_reg ? p3_read_beats_reg : 2'b00;
-  assign dc_rd_set              = p3_set;
+  assign dc_rd_set              = p3_data_set_reg;
   assign dc_rd_way              = p3_read_way_reg;
   assign dc_wr_en               = (p3_valid_reg && p3_fill_write_reg) ? 2'b11 : 2'b00;
-  assign dc_wr_set              = p3_set;
+  assign dc_wr_set              = p3_data_set_reg;
   assign dc_wr_way              = p3_iway_reg;
   assign dc_wr_data             = mshr_fill_rd_data;
   assign dc_wb_kill_valid       = p3_valid_reg && p3_kill_reg;
-  assign dc_wb_kill_set         = p3_set;
+  assign dc_wb_kill_set         = p3_data_set_reg;
   assign dc_wb_kill_way         = p3_kill_way_reg;
 
   assign mshr_alloc_valid       = p3_valid_reg && p3_alloc_reg;
   assign mshr_alloc_idx         = p3_alloc_idx_reg;
-  assign mshr_alloc_line        = p3_line;
+  assign mshr_alloc_line        = p3_alloc_line_reg;
   assign mshr_alloc_kind        = p3_alloc_kind_reg;
   assign mshr_alloc_way         = p3_alloc_way_reg;
   assign mshr_alloc_state       = p3_alloc_state_reg;
@@ -1080,7 +1147,7 @@ module jl2_req_pipe #(
   assign iq_apply_done_valid    = p3_valid_reg && p3_apply_done_reg;
   assign iq_apply_done_idx      = p3_aidx_reg;
   assign iq_drop_valid          = p3_valid_reg && (p3_iq_drop_reg || p3_silent);
-  assign iq_drop_line           = p3_silent ? p3_vb_line_reg : p3_line;
+  assign iq_drop_line           = p3_silent ? p3_vb_line_reg : p3_drop_line_reg;
 
   assign core_inv_valid         = p3_valid_reg && p3_inv_notice_reg;
   assign core_inv_line          = p3_inv_line_reg;
@@ -1101,7 +1168,7 @@ module jl2_req_pipe #(
       .lr_set       (p3_valid_reg && p3_lr_set_reg),
       .lr_clear     (p3_valid_reg && p3_lr_clear_reg),
       .lr_hold_set  (p3_lr_hold_reg),
-      .line         (p3_line),
+      .line         (p3_book_line_reg),
       .alloc        (p3_valid_reg && p3_alloc_reg),
       .alloc_idx    (p3_alloc_idx_reg),
       .alloc_clean  (p3_alloc_kind_reg == `JL2_MSHR_CLEAN),
@@ -1210,7 +1277,7 @@ module jl2_req_pipe #(
   ) u_data (
       .clk          (clk),
       .rst_n        (rst_n),
-      .p3_set       (p3_set),
+      .p3_set       (p3_addr_reg[6+:SET_W]),
       .p3_way       (p3_read_way_reg),
       .p3_beat      (p3_addr_reg[5]),
       .p3_word      (p3_addr_reg[4:2]),

@@ -121,6 +121,8 @@ module jl2_top #(
   localparam VIC_W = (VICTIMS > 1) ? $clog2(VICTIMS) : 1;
   localparam SQ_W = (SNOOP_DEPTH > 1) ? $clog2(SNOOP_DEPTH) : 1;
   localparam IQ_W = (IQ_DEPTH > 1) ? $clog2(IQ_DEPTH) : 1;
+  localparam BANK_SET_W = `JL2_DATA_BANKS * SET_W;
+  localparam BANK_WAY_W = `JL2_DATA_BANKS * WAY_W;
   localparam IQD = (IQ_DEPTH > 0) ? IQ_DEPTH : 1;
 
   // ==========================================================================
@@ -143,6 +145,8 @@ module jl2_top #(
   wire [               1:0] dc_rd_en;
   wire [         SET_W-1:0] dc_rd_set;
   wire [         WAY_W-1:0] dc_rd_way;
+  wire [    BANK_SET_W-1:0] dc_rd_bank_set;
+  wire [    BANK_WAY_W-1:0] dc_rd_bank_way;
   wire [             255:0] dc_rd_data0;
   wire [             255:0] dc_rd_data1;
   wire [               1:0] dc_wr_en;
@@ -453,6 +457,8 @@ module jl2_top #(
       .dc_rd_en              (dc_rd_en),
       .dc_rd_set             (dc_rd_set),
       .dc_rd_way             (dc_rd_way),
+      .dc_rd_bank_set        (dc_rd_bank_set),
+      .dc_rd_bank_way        (dc_rd_bank_way),
       .dc_rd_data0           (dc_rd_data0),
       .dc_rd_data1           (dc_rd_data1),
       .dc_wr_en              (dc_wr_en),
@@ -614,6 +620,8 @@ module jl2_top #(
       .rd_en        (dc_rd_en),
       .rd_set       (dc_rd_set),
       .rd_way       (dc_rd_way),
+      .rd_bank_set  (dc_rd_bank_set),
+      .rd_bank_way  (dc_rd_bank_way),
       .rd_data0     (dc_rd_data0),
       .rd_data1     (dc_rd_data1),
       .wr_en        (dc_wr_en),

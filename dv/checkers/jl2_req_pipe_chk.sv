@@ -47,7 +47,8 @@ module jl2_req_pipe_chk #(
     input logic               mshr_tgt_park_valid,
     input logic               mshr_tgt_done_valid,
     input logic               lr_hold_reg,
-    input logic               lr_valid_reg
+    input logic               lr_valid_reg,
+    input logic               p3_copies_agree
 );
 
   localparam logic [1:0] VB_RESERVE = 2'd1;
@@ -132,6 +133,12 @@ module jl2_req_pipe_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) lr_hold_reg |-> lr_valid_reg);
 
   // --------------------------------------------------------------------------
+  // P3 address copies
+  // --------------------------------------------------------------------------
+  a_p3_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) p3_copies_agree);
+
+  // --------------------------------------------------------------------------
   // Coverage
   // --------------------------------------------------------------------------
   c_hold_push :
@@ -149,7 +156,17 @@ bind jl2_req_pipe jl2_req_pipe_chk #(
     .VIC_W  (VIC_W)
 ) u_req_pipe_chk (
     .dc_wr_en_any(|dc_wr_en),
-    .lr_hold_reg (u_book.lr_hold_reg),
+    .lr_hold_reg(u_book.lr_hold_reg),
     .lr_valid_reg(u_book.lr_valid_reg),
+    .p3_copies_agree(
+        (p3_tag_set_reg == p3_addr_reg[6+:SET_W]) &&
+        (p3_data_set_reg == p3_addr_reg[6+:SET_W]) &&
+        (p3_hazard_line_reg == p3_addr_reg[PADDR_WIDTH-1:6]) &&
+        (p3_alloc_line_reg == p3_addr_reg[PADDR_WIDTH-1:6]) &&
+        (p3_book_line_reg == p3_addr_reg[PADDR_WIDTH-1:6]) &&
+        (p3_drop_line_reg == p3_addr_reg[PADDR_WIDTH-1:6]) &&
+        (dc_rd_bank_set == {`JL2_DATA_BANKS{p3_addr_reg[6+:SET_W]}}) &&
+        (dc_rd_bank_way == {`JL2_DATA_BANKS{p3_read_way_reg}})
+    ),
     .*
 );

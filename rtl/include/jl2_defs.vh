@@ -122,6 +122,7 @@
 `define JL2_IQ_AGE_LIMIT   64
 `define JL2_LR_HOLD_LIMIT  64
 `define JL2_FLOP_RAM_BITS  4096
+`define JL2_DATA_BANKS     4
 
 // ----------------------------------------------------------------------------
 // Pipeline op classes and MSHR request kinds
