@@ -355,7 +355,22 @@ AMO result                    Computed at P4 and registered. P4 forwarding
                               parallel-prefix carry network, so their depth
                               after the bank read grows with the logarithm
                               of the width.
+P3 address fanout             The P3 set and line are registered in copies,
+                              all loaded from the P2 address in the same
+                              cycle. The tag write port, the write buffer
+                              and install write, the hazard compares, the
+                              MSHR allocation, the LR reservation and CLEAN
+                              pins, and the queue drop each take their own
+                              copy, and each data bank takes its own set and
+                              way copy for the read address of its tiles.
+                              No copy drives more than a few dozen loads.
 ============================= ================================================
+
+The copies carry a ``keep`` attribute on their ``always`` blocks. Yosys
+merges flops with identical inputs in ``opt_merge`` unless the flop cell
+itself is kept, and ``read_slang`` passes the attribute to the cell only from
+the ``always`` block, not from the register declaration. The checker
+``jl2_req_pipe_chk`` asserts that every copy equals the P3 address.
 
 5 Replay queue
 ==============
