@@ -142,15 +142,15 @@ JL2_SRSP_DEPTH      2     Inbound response queue
 JL2_INSTALL_AGE     8     Cycles after which an install op beats snoop ops once
 JL2_IQ_AGE_LIMIT    64    Cycles after which a queued invalidation is promoted
 JL2_LR_HOLD_LIMIT   64    Longest CompAck hold after an LR grant
-JL2_FLOP_RAM_BITS   4096  Largest array kept in flops
+JL2_FLOP_RAM_BITS   1024  Largest array kept in flops
 =================== ===== ======================================================
 
 3 Storage
 =========
 
-All arrays go through ``jl2_sram_1r1w``, which has one read and one write
-port, returns read data the cycle after the read, and returns the old data
-when one address is read and written in the same cycle. Arrays of up to 4096
+The tag, data, PLRU, replay and fill arrays go through ``jl2_sram_1r1w``,
+which has one read and one write port, returns read data the cycle after the read, and returns the old data
+when one address is read and written in the same cycle. Arrays of up to 1024
 bits are flops. Larger ones are tiled from the ASAP7 register-file macros
 (``fakeregfile_128x64`` for 128 rows or more, ``fakeregfile_64x64`` above
 32 rows, ``fakeregfile_32x46`` otherwise), whose behavioural models are
@@ -165,9 +165,9 @@ Core tag copy      SETS × ROW_W           512 × 288     Register-file tiles
 Snoop tag copy     SETS × ROW_W           512 × 288     Register-file tiles
 Data bank (×4)     SETS / 2 × WAYS rows   2048 × 256    Register-file tiles
                    of 256
-PLRU               SETS × (WAYS − 1)      512 × 7       Flops
+PLRU               SETS × (WAYS − 1)      512 × 7       Register-file tiles
 Replay queue data  16 × 288               4608          Register-file tiles
-Fill buffer (×2)   MSHRS × 256, one per   16 × 256      Flops
+Fill buffer (×2)   MSHRS × 256, one per   16 × 256      Register-file tiles
                    beat
 Victim data        VICTIMS × 512          4096          Flops
 Snoop data slots   SNOOP_DEPTH × 512      4096          Flops
@@ -175,7 +175,10 @@ Write buffer       8 × 256                2048          Flops
 ================== ====================== ============= ==========================
 
 In the default build a data bank takes 64 ``fakeregfile_128x64`` tiles, a
-tag copy 20, and the replay queue data 7 ``fakeregfile_32x46`` tiles.
+tag copy 20 and the PLRU array 4. The replay queue data takes 7
+``fakeregfile_32x46`` tiles and each fill buffer 6. The victim data, snoop
+data slots and write buffer are registers inside their units and do not go
+through the wrapper.
 
 A tag entry holds the tag and a 3-bit state (I, S, E, O, M as in the
 interface encodings). Both tag copies take the same whole-row write in the
