@@ -40,6 +40,7 @@ module jl2_replay_q #(
     output                   iss_tgt_valid,
     output [     MSHR_W-1:0] iss_tgt_idx,
     output                   iss_token,
+    output                   iss_error,
     input                    iss_grant,
 
     // same-line check at P1
@@ -62,6 +63,9 @@ module jl2_replay_q #(
     input [     WIDX_W-1:0] park_widx,
     input                   park_ready,
     input                   park_armed,
+
+    // error install of the line at P3
+    input error_mark,
 
     // store data, read at P3 and returned at P4
     input             rd_en,
@@ -121,6 +125,7 @@ module jl2_replay_q #(
   reg  [     WIDX_W-1:0] widx_reg                               [0:DEPTH-1];
   reg                    ready_reg                              [0:DEPTH-1];
   reg                    armed_reg                              [0:DEPTH-1];
+  reg                    error_reg                              [0:DEPTH-1];
   // older_reg[i][j]: entry j was accepted before entry i
   reg  [      DEPTH-1:0] older_reg                              [0:DEPTH-1];
   reg  [      DEPTH-1:0] same_line_reg                          [0:DEPTH-1];
@@ -229,6 +234,7 @@ module jl2_replay_q #(
   assign iss_tgt_valid = tgt_valid_reg[pick_idx];
   assign iss_tgt_idx = tgt_idx_reg[pick_idx];
   assign iss_token = is_token_kind[pick_idx];
+  assign iss_error = error_reg[pick_idx];
 
   assign chk_wait = |chk_match;
 
@@ -251,6 +257,7 @@ module jl2_replay_q #(
         slot_reg[i3]      <= SLOT_FREE;
         ready_reg[i3]     <= 1'b0;
         armed_reg[i3]     <= 1'b0;
+        error_reg[i3]     <= 1'b0;
         tgt_valid_reg[i3] <= 1'b0;
         kind_reg[i3]      <= WAIT_NONE;
         older_reg[i3]     <= {DEPTH{1'b0}};
@@ -306,6 +313,7 @@ module jl2_replay_q #(
         if (rsv_take && free_idx == i3[RQ_W-1:0]) begin
           slot_reg[i3]  <= SLOT_RESV;
           older_reg[i3] <= occupied;
+          error_reg[i3] <= 1'b0;
         end else if (rsv_take) begin
           older_reg[i3][free_idx] <= 1'b0;
         end
@@ -331,6 +339,12 @@ module jl2_replay_q #(
           end else begin
             slot_reg[i3] <= SLOT_FREE;
           end
+        end
+
+        // Every request of the line already parked or in flight was waiting
+        // on the failed MSHR, so it is answered ERROR when it reissues.
+        if (error_mark && park_match[i3]) begin
+          error_reg[i3] <= 1'b1;
         end
 
         // line relation of the parked entry, both directions

@@ -29,6 +29,7 @@ module jl2_req_decide #(
     input              op_target_valid,
     input [MSHR_W-1:0] op_target_idx,
     input              op_behind,
+    input              op_error,
     input              op_snoop_kind,
     input [MSHR_W-1:0] inst_idx,
     input [       1:0] inst_kind,
@@ -511,6 +512,12 @@ module jl2_req_decide #(
               do_park(WAIT_NONE, {WIDX_W{1'b0}});
               park_tgt_valid = 1'b0;
             end
+          end else if (op_error) begin
+            rsp            = 1'b1;
+            rsp_status     = `JL2_RSP_ERROR;
+            rsp_used       = 2'd1;
+            tgt_done       = is_target;
+            park_tgt_valid = 1'b0;
           end else if (is_sc && !reserved) begin
             rsp        = 1'b1;
             rsp_status = `JL2_RSP_SC_FAIL;

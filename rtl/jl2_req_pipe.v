@@ -218,6 +218,7 @@ module jl2_req_pipe #(
   wire rq_iss_tgt_valid;
   wire [MSHR_W-1:0] rq_iss_tgt_idx;
   wire rq_iss_token;
+  wire rq_iss_error;
   wire rq_chk_wait;
   wire [255:0] rq_rd_wdata;
   wire [31:0] rq_rd_wstrb;
@@ -331,6 +332,7 @@ module jl2_req_pipe #(
   reg p1_token_reg;
   reg [1:0] p1_rsv_reg;
   reg p1_behind_reg;
+  reg p1_error_reg;
   reg [MSHR_W-1:0] p1_midx_reg;
   reg [1:0] p1_ikind_reg;
   reg [WAY_W-1:0] p1_iway_reg;
@@ -354,6 +356,7 @@ module jl2_req_pipe #(
   reg p2_token_reg;
   reg [1:0] p2_rsv_reg;
   reg p2_behind_reg;
+  reg p2_error_reg;
   reg [MSHR_W-1:0] p2_midx_reg;
   reg [1:0] p2_ikind_reg;
   reg [WAY_W-1:0] p2_iway_reg;
@@ -477,6 +480,7 @@ module jl2_req_pipe #(
     p1_token_reg     <= p0_token;
     p1_rsv_reg       <= p0_rsv;
     p1_behind_reg    <= p0_behind;
+    p1_error_reg     <= sel_rq && rq_iss_error;
     p1_midx_reg      <= mshr_inst_idx;
     p1_ikind_reg     <= mshr_inst_kind;
     p1_iway_reg      <= mshr_inst_way;
@@ -499,6 +503,7 @@ module jl2_req_pipe #(
     p2_token_reg     <= p1_token_reg;
     p2_rsv_reg       <= p1_rsv_reg;
     p2_behind_reg    <= p1_behind && (p1_class_reg == CLASS_CORE);
+    p2_error_reg     <= p1_error_reg;
     p2_midx_reg      <= p1_midx_reg;
     p2_ikind_reg     <= p1_ikind_reg;
     p2_iway_reg      <= p1_iway_reg;
@@ -741,6 +746,7 @@ module jl2_req_pipe #(
       .op_target_valid   (p2_tgt_valid_reg),
       .op_target_idx     (p2_tgt_idx_reg),
       .op_behind         (p2_behind),
+      .op_error          (p2_error_reg),
       .op_snoop_kind     (p2_skind_reg),
       .inst_idx          (p2_midx_reg),
       .inst_kind         (p2_ikind_reg),
@@ -1229,6 +1235,7 @@ module jl2_req_pipe #(
       .iss_tgt_valid (rq_iss_tgt_valid),
       .iss_tgt_idx   (rq_iss_tgt_idx),
       .iss_token     (rq_iss_token),
+      .iss_error     (rq_iss_error),
       .iss_grant     (sel_rq),
       .chk_line      (p1_line),
       .chk_wait      (rq_chk_wait),
@@ -1247,6 +1254,7 @@ module jl2_req_pipe #(
       .park_widx     (p3_park_widx_reg),
       .park_ready    (p3_park_ready_reg || p3_event || join_lost),
       .park_armed    (p3_park_armed_reg),
+      .error_mark    (p3_valid_reg && p3_mark_error_reg),
       .rd_en         (p3_valid_reg && p3_merge_reg),
       .rd_idx        (p3_slot_reg),
       .rd_wdata      (rq_rd_wdata),
