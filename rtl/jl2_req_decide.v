@@ -512,7 +512,9 @@ module jl2_req_decide #(
               do_park(WAIT_NONE, {WIDX_W{1'b0}});
               park_tgt_valid = 1'b0;
             end
-          end else if (op_error) begin
+          end else if (op_error || (lk_hit && lk_error && is_target)) begin
+            // A request waiting on an MSHR in error was marked while parked,
+            // or it is a target issued just before the mark.
             rsp            = 1'b1;
             rsp_status     = `JL2_RSP_ERROR;
             rsp_used       = 2'd1;
@@ -526,15 +528,7 @@ module jl2_req_decide #(
           end else if (lk_hit && lk_clean) begin
             do_park(WAIT_RETIRE, widen_mshr(lk_idx));
           end else if (lk_hit && lk_error) begin
-            if (is_target) begin
-              rsp            = 1'b1;
-              rsp_status     = `JL2_RSP_ERROR;
-              rsp_used       = 2'd1;
-              tgt_done       = 1'b1;
-              park_tgt_valid = 1'b0;
-            end else begin
-              do_park(WAIT_RETIRE, widen_mshr(lk_idx));
-            end
+            do_park(WAIT_RETIRE, widen_mshr(lk_idx));
           end else if (lk_hit && !lk_drain) begin
             if (is_pfw) begin
               do_okay();
