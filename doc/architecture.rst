@@ -409,9 +409,9 @@ CompAck is posted once the targets ahead of the first one that the granted
 state cannot serve have passed P3, so no snoop can find the line between the
 install and those targets. A target behind one that needs E or M parks again
 with it, and waiting for it as well would never end, because the Upgrade
-follows the CompAck. After the grant of an LR, CompAck is further held until
-the reservation is used or cleared, or JL2_LR_HOLD_LIMIT (64) cycles after
-the install. With the hold, contending LR/SC loops on different caches
+follows the CompAck. When the MSHR was opened by an LR, CompAck is further
+held until the reservation is used or cleared, or JL2_LR_HOLD_LIMIT (64)
+cycles after the install. An LR merged as a target gets no hold. With the hold, contending LR/SC loops on different caches
 cannot take the line from each other between LR and SC.
 
 When a store joins a ReadShared miss and the grant is S, the MSHR serves the

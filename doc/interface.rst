@@ -775,10 +775,12 @@ Two Upgrades from sharers        The home serves one first and invalidates the o
 Store to a queued line           The Upgrade waits, the entry is applied, and a ReadUnique
                                  is sent instead. Earlier loads may read the old data
 LR and snoops                    A snoop hitting the line clears the reservation. After
-                                 a miss for an LR, CompAck is held until an SC or another
-                                 event uses or clears the reservation, or 64 cycles after
-                                 the install, so the home cannot snoop the line before a
-                                 prompt SC
+                                 a miss or Upgrade opened by an LR, CompAck is held until
+                                 an SC or another event uses or clears the reservation,
+                                 or 64 cycles after the install, so the home cannot snoop
+                                 the line before a prompt SC. An LR merged behind a miss
+                                 opened by another request gets no hold, and its SC may
+                                 fail
 SC without a reservation         SC_FAIL, no message, no state change
 PREFETCH_W that would wait       Dropped, OKAY (section 5.2)
 Miss on a line in the victim     Waits until the victim entry frees, also when the
