@@ -606,11 +606,11 @@ victim buffer as a type and a line. The register block keeps one sticky bit
 per type, captures the first error, and drives ``irq``. An MSHR whose grant
 is in error installs nothing (install kind ERROR), answers its primary and
 targets with ERROR, sends CompAck and retires. Requests that park behind the
-primary of a miss are not targets of its MSHR. The error
-install therefore marks every request of its line that is parked or in
-flight in the replay queue, and a marked request is answered ERROR when it
-reissues, even if the MSHR has retired by then. A request accepted later
-waits for the retire and starts a new miss.
+primary of a miss are not targets of its MSHR. The error install therefore
+marks every request of its line that is parked or in flight in the replay
+queue, and a marked request is answered ERROR when it reissues, even if the
+MSHR has retired by then. A request accepted later waits for the retire and
+starts a new miss.
 
 All control registers are reset synchronously. Array contents are not
 reset. Instead, the tag array walks all sets after reset, one per cycle,
