@@ -3,6 +3,7 @@
 # ============================================================================
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
+source [file join [file dirname [file normalize [info script]]] path_trace.tcl]
 
 set corner      WC
 set path_count  20
@@ -12,39 +13,6 @@ set report_file $::env(REPORTS_DIR)/jl2_synth_timing.rpt
 # buffers only after placement. Before then its paths are left out, so the
 # figures below cover the data paths alone. make pnr times rst_n with the rest.
 set_false_path -from [get_ports rst_n]
-
-# ============================================================================
-# Path start and depth
-# ============================================================================
-# The pins of a path run from the endpoint back to the clock source. A path
-# launched by a flop or macro starts at the pin before the first cell output,
-# and the cells after that output give the depth, buffers and inverters
-# included. Clocks are ideal here, so no clock buffer sits on that part.
-set clock_sources {}
-foreach source [get_property [get_clocks clk] sources] {
-  lappend clock_sources [get_full_name $source]
-}
-
-proc path_start_depth {pins} {
-  global clock_sources
-  set reversed [lreverse $pins]
-  set first [lindex $reversed 0]
-  set launched [expr {[lsearch -exact $clock_sources [get_full_name $first]] >= 0}]
-  set start [expr {$launched ? "" : [get_full_name $first]}]
-  set previous $first
-  set depth 0
-  foreach pin $reversed {
-    if {![sta::Pin_is_top_level_port $pin] && [get_property $pin direction] == "output"} {
-      if {$start == ""} {
-        set start [get_full_name $previous]
-      } else {
-        incr depth
-      }
-    }
-    set previous $pin
-  }
-  return [list $start $depth]
-}
 
 # ============================================================================
 # Report
