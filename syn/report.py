@@ -8,6 +8,7 @@ import sys
 from pathlib import Path
 
 MACRO_PREFIX = "fakeregfile_"
+FLOP_CELL = re.compile(r"^(?:ASYNC_DFF|DFF|SDF)\w*_ASAP7_\w+$")
 
 
 class ReportError(Exception):
@@ -34,11 +35,16 @@ def synth_stat(path):
     text = read_text(path)
     cells = None
     area = None
+    flops = 0
     macros = {}
     for line in text.splitlines():
         match = re.match(r"^\s*(\d+)\s+\S+\s+cells$", line)
         if match:
             cells = int(match.group(1))
+            continue
+        match = re.match(r"^\s*(\d+)\s+\S+\s+(\S+)$", line)
+        if match and FLOP_CELL.match(match.group(2)):
+            flops += int(match.group(1))
             continue
         match = re.match(rf"^\s*(\d+)\s+\S+\s+({MACRO_PREFIX}\w+)$", line)
         if match:
@@ -51,7 +57,9 @@ def synth_stat(path):
         raise ReportError(f"{path}: no cell count line")
     if area is None:
         raise ReportError(f"{path}: no chip area line")
-    return cells, area, macros
+    if flops == 0:
+        raise ReportError(f"{path}: no flop cell lines")
+    return cells, flops, area, macros
 
 
 # ============================================================================
@@ -104,7 +112,7 @@ def worst_paths(found, path, expected):
 def report_synth(build, reports):
     stat_path = reports / "synth_stat.txt"
     timing_path = reports / "jl2_synth_timing.rpt"
-    cells, area, macros = synth_stat(stat_path)
+    cells, flops, area, macros = synth_stat(stat_path)
     found = sections(timing_path, ["corner", "clock_period", "worst_slack", "tns", "worst_paths"])
     corner = found["corner"][0] if len(found["corner"]) == 1 else None
     if corner is None:
@@ -117,6 +125,7 @@ def report_synth(build, reports):
     macro_list = ", ".join(f"{count} {name}" for name, count in sorted(macros.items())) or "none"
     print(f"synth {build}")
     print(f"  cells            {cells}")
+    print(f"  flops            {flops}")
     print(f"  area             {area:.1f} um2")
     print(f"  macros           {sum(macros.values())} ({macro_list})")
     print(f"  clock period     {period:.0f} ps")
