@@ -52,6 +52,23 @@ $(addprefix synth-,$(SYN_BUILDS)): synth-%: syn-tools
 	  > $(SYN_DIR)/$*/timing.log 2>&1 \
 	  || { tail -30 $(SYN_DIR)/$*/timing.log; echo "synth $*: timing failed, see $(SYN_DIR)/$*/timing.log"; exit 1; }
 
+# The worst endpoints of each synthesized build, grouped by start and end
+# unit. JL2_PATH_COUNT sets how many endpoints are listed. Run make synth first.
+JL2_PATH_COUNT ?= 3000
+
+.PHONY: synth-paths $(addprefix synth-paths-,$(SYN_BUILDS))
+synth-paths: $(addprefix synth-paths-,$(SYN_BUILDS))
+
+$(addprefix synth-paths-,$(SYN_BUILDS)): synth-paths-%: syn-tools
+	@test -f $(SYN_DIR)/$*/results/asap7/jl2_$*/base/1_synth.odb \
+	  || { echo "synth-paths $*: no netlist, run make synth"; exit 1; }
+	@rm -f $(call syn_reports,$*)/jl2_synth_paths.rpt
+	@$(call flow_make,$*) RUN_SCRIPT=$(abspath syn/synth_paths.tcl) RUN_LOG_NAME_STEM=jl2_synth_paths \
+	  JL2_PATH_COUNT=$(JL2_PATH_COUNT) run > $(SYN_DIR)/$*/paths.log 2>&1 \
+	  || { tail -30 $(SYN_DIR)/$*/paths.log; echo "synth-paths $*: timing failed, see $(SYN_DIR)/$*/paths.log"; exit 1; }
+	@echo "synth-paths $*"
+	@python3 syn/path_groups.py $(call syn_reports,$*)/jl2_synth_paths.rpt
+
 # ============================================================================
 # Layout
 # ============================================================================
