@@ -111,8 +111,8 @@ def main():
         print(f"{start_unit:<14} {end_unit:<14} {len(members):>9} {count_failing:>7} "
               f"{worst[0]:>9.1f} {worst[1]:>5}  {worst[2]} -> {worst[3]}")
         if args.cells:
-            for cell in worst[4]:
-                print(f"{'':>16}{cell}")
+            types = [re.sub(r"_ASAP7_\w+$", "", cell.rsplit(":", 1)[-1]) for cell in worst[4]]
+            print(f"{'':>16}cells: {' '.join(types)}")
     return 0
 
 
