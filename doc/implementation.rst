@@ -44,8 +44,8 @@ script to shorten synthesis. Timing is repaired by the flow after placement.
 2 Register-file macros
 ======================
 
-``jl2_sram_1r1w`` keeps arrays of up to 4096 bits as flops and builds larger
-ones from the ASAP7 register-file macros ``fakeregfile_128x64``,
+``jl2_sram_1r1w`` keeps arrays of up to 1024 bits (``JL2_FLOP_RAM_BITS``) as
+flops and builds larger ones from the ASAP7 register-file macros ``fakeregfile_128x64``,
 ``fakeregfile_64x64`` and ``fakeregfile_32x46``. Synthesis treats the macros
 as black boxes. Their LEF and Liberty views come from the platform through
 ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, and their GDS is allowed to be
@@ -86,10 +86,17 @@ BC     RVT FF, 0.77 V, 25 C             Hold
 =========================
 
 ``make synth`` times each netlist with OpenSTA at WC (``syn/synth_timing.tcl``)
-and prints the cell count, area, macro count, worst setup slack, total
-negative slack and the 20 worst endpoints with their start point and logic
-depth. The depth counts the cells between the launching flop, macro or input
-and the endpoint, buffers and inverters included.
+and prints the cell and flop counts, area, macro count, worst setup slack,
+total negative slack and the 20 worst endpoints with their start point and
+logic depth. The depth counts the cells between the launching flop, macro or
+input and the endpoint, buffers and inverters included.
+
+``make synth-paths`` lists the 3000 worst endpoints of each synthesized build
+(``JL2_PATH_COUNT`` sets the number) with the cells of each path
+(``syn/synth_paths.tcl``). ``syn/path_groups.py`` then groups them by the RTL
+unit of the start and end point and prints the worst path of each group. A
+port as start or end unit is a top-level input or output, and a unit ending
+in ``_ram`` is a register-file tile of that unit.
 
 Paths from ``rst_n`` are left out of this analysis. The reset is synchronous
 and reaches the reset gate of every flop as one net, which the flow buffers
