@@ -2,17 +2,19 @@
 # config.mk : OpenROAD flow settings for jl2_top on ASAP7
 # ============================================================================
 # Read by the stock flow for make synth and make pnr. JL2_BUILD names the
-# build and JL2_TOP_PARAMS holds its top parameters as name/value pairs.
+# build, JL2_UNIT the module laid out as top (jl2_<unit>) and JL2_TOP_PARAMS
+# the top parameters as name/value pairs.
 
 JL2_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 JL2_BUILD      ?= default
+JL2_UNIT       ?= top
 JL2_TOP_PARAMS ?=
 
 # ============================================================================
 # Design
 # ============================================================================
 export PLATFORM        = asap7
-export DESIGN_NAME     = jl2_top
+export DESIGN_NAME     = jl2_$(JL2_UNIT)
 export DESIGN_NICKNAME = jl2_$(JL2_BUILD)
 
 export VERILOG_FILES        = $(addprefix $(JL2_ROOT)/,$(shell grep -v -e '^+' -e '^\#' -e '^$$' $(JL2_ROOT)/rtl/jl2_rtl.f))

@@ -1,9 +1,8 @@
 # ============================================================================
-# jl2_top.sdc : jl2_top constraints, one clock at 360 MHz
+# jl2_top.sdc : constraints for jl2_top and its units, 360 MHz
 # ============================================================================
-# Times are in ps and loads in fF, the ASAP7 library units.
-
-current_design jl2_top
+# Times are in ps and loads in fF, the ASAP7 library units. No design is
+# named, so the same file serves jl2_top and every unit laid out on its own.
 
 # ============================================================================
 # Clock

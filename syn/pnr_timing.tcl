@@ -1,5 +1,5 @@
 # ============================================================================
-# pnr_timing.tcl : routed timing of the layout build at both corners
+# pnr_timing.tcl : routed timing of one layout unit at both corners
 # ============================================================================
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
@@ -17,6 +17,9 @@ read_spef $spef_file
 # Report
 # ============================================================================
 set out [open $report_file w]
+
+puts $out "== routed"
+puts $out [expr {[design_is_routed] ? "yes" : "no"}]
 
 puts $out "== corners"
 puts $out $::env(CORNERS)

@@ -44,7 +44,7 @@ def synth_stat(path):
         if match:
             macros[match.group(2)] = int(match.group(1))
             continue
-        match = re.match(r"^\s*Chip area for (?:module|top module) '\\?jl2_top': (\S+)$", line)
+        match = re.match(r"^\s*Chip area for (?:module|top module) '\\?jl2_\w+': (\S+)$", line)
         if match:
             area = parse_number(match.group(1), path, "chip area")
     if cells is None:
@@ -166,14 +166,55 @@ def route_drc_count(path):
     return int(counts[-1])
 
 
-def report_pnr(build, reports):
-    logs = Path(str(reports).replace("/reports/", "/logs/"))
+# Flow steps by the stem of their log, in order
+FLOW_STEPS = [
+    ("1_2_yosys", "synthesis"),
+    ("2_1_floorplan", "floorplan"),
+    ("2_2_floorplan_macro", "macro placement"),
+    ("2_4_floorplan_pdn", "power grid"),
+    ("3_3_place_gp", "global placement"),
+    ("3_4_place_resized", "resizing"),
+    ("3_5_place_dp", "detailed placement"),
+    ("4_1_cts", "clock tree"),
+    ("5_1_grt", "global route"),
+    ("5_2_route", "detailed route"),
+    ("5_3_fillcell", "fill"),
+    ("6_report", "final report"),
+]
+
+
+def stage_reached(logs):
+    reached = "not started"
+    for stem, name in FLOW_STEPS:
+        if (logs / f"{stem}.log").is_file():
+            reached = name
+    return reached
+
+
+def last_setup_slack(logs):
+    for stem, name in reversed(FLOW_STEPS):
+        path = logs / f"{stem}.json"
+        if not path.is_file():
+            continue
+        try:
+            metrics = json.loads(path.read_text())
+        except json.JSONDecodeError:
+            continue
+        for key, value in metrics.items():
+            if key.endswith("__timing__setup__ws") and isinstance(value, (int, float)):
+                return name, float(value)
+    return None
+
+
+def pnr_figures(reports, logs):
     timing_path = reports / "jl2_pnr_timing.rpt"
-    found = sections(timing_path, ["corners", "setup_ws", "setup_tns", "hold_ws", "hold_tns"])
+    found = sections(timing_path, ["routed", "corners", "setup_ws", "setup_tns", "hold_ws", "hold_tns"])
+    if found["routed"] not in (["yes"], ["no"]):
+        raise ReportError(f"{timing_path}: cannot parse section 'routed'")
     corners = found["corners"][0].split() if len(found["corners"]) == 1 else []
     if sorted(corners) != ["BC", "WC"]:
         raise ReportError(f"{timing_path}: corners '{' '.join(corners)}', expected WC and BC")
-    figures = {}
+    figures = {"routed": found["routed"][0] == "yes", "corners": corners}
     for section in ["setup_ws", "setup_tns", "hold_ws", "hold_tns"]:
         values = {}
         for line in found[section]:
@@ -187,35 +228,62 @@ def report_pnr(build, reports):
 
     metrics_path = logs / "6_report.json"
     metrics = json.loads(read_text(metrics_path))
-    core_area = metric(metrics, "finish__design__core__area", metrics_path)
-    utilization = metric(metrics, "finish__design__instance__utilization", metrics_path)
-    cells = metric(metrics, "finish__design__instance__count__stdcell", metrics_path)
-    macros = metric(metrics, "finish__design__instance__count__macros", metrics_path)
+    figures["core_area"] = metric(metrics, "finish__design__core__area", metrics_path)
+    figures["utilization"] = metric(metrics, "finish__design__instance__utilization", metrics_path)
+    figures["cells"] = metric(metrics, "finish__design__instance__count__stdcell", metrics_path)
+    figures["macros"] = metric(metrics, "finish__design__instance__count__macros", metrics_path)
 
-    power = power_by_corner(reports / "6_finish.rpt")
+    figures["power"] = power_by_corner(reports / "6_finish.rpt")
     for corner in corners:
-        if corner not in power:
+        if corner not in figures["power"]:
             raise ReportError(f"{reports / '6_finish.rpt'}: no power total for corner {corner}")
-    drc = route_drc_count(logs / "5_2_route.log")
+    figures["drc"] = route_drc_count(logs / "5_2_route.log")
 
     gds = Path(str(reports).replace("/reports/", "/results/")) / "6_final.gds"
     if not gds.is_file():
         raise ReportError(f"missing layout {gds}")
+    return figures
 
-    print(f"pnr {build}")
-    for corner in corners:
+
+def report_pnr(unit, reports):
+    logs = Path(str(reports).replace("/reports/", "/logs/"))
+    try:
+        figures = pnr_figures(reports, logs)
+    except ReportError as error:
+        print(f"pnr {unit}: not finished, reached {stage_reached(logs)}")
+        print(f"  {error}")
+        slack = last_setup_slack(logs)
+        if slack:
+            print(f"  setup slack WC   {slack[1]:.1f} ps after {slack[0]}")
+        return False
+
+    misses = []
+    if not figures["routed"]:
+        misses.append("unrouted nets")
+    if figures["drc"] > 0:
+        misses.append(f"{figures['drc']} router DRC violations")
+    for corner in figures["corners"]:
+        if figures["setup_ws"][corner] < 0:
+            misses.append(f"setup at {corner}")
+        if figures["hold_ws"][corner] < 0:
+            misses.append(f"hold at {corner}")
+
+    print(f"pnr {unit}")
+    print(f"  routed           {'yes' if figures['routed'] else 'no'}")
+    for corner in figures["corners"]:
         print(f"  setup slack {corner}   {figures['setup_ws'][corner]:.1f} ps, "
               f"TNS {figures['setup_tns'][corner]:.1f} ps")
         print(f"  hold slack {corner}    {figures['hold_ws'][corner]:.1f} ps, "
               f"TNS {figures['hold_tns'][corner]:.1f} ps")
-    print(f"  core area        {core_area:.1f} um2")
-    print(f"  utilization      {utilization * 100:.1f} %")
-    print(f"  standard cells   {cells:.0f}")
-    print(f"  macros           {macros:.0f}")
-    for corner in corners:
-        print(f"  power {corner}         {power[corner] * 1e3:.3f} mW")
-    print(f"  router DRC       {drc}")
-    print(f"  GDS              {gds}")
+    print(f"  core area        {figures['core_area']:.1f} um2")
+    print(f"  utilization      {figures['utilization'] * 100:.1f} %")
+    print(f"  standard cells   {figures['cells']:.0f}")
+    print(f"  macros           {figures['macros']:.0f}")
+    for corner in figures["corners"]:
+        print(f"  power {corner}         {figures['power'][corner] * 1e3:.3f} mW")
+    print(f"  router DRC       {figures['drc']}")
+    print(f"  result           {'met' if not misses else 'missed: ' + ', '.join(misses)}")
+    return not misses
 
 
 def main():
@@ -223,6 +291,7 @@ def main():
         print("usage: report.py synth|pnr build=reports_dir ...", file=sys.stderr)
         return 2
     mode = sys.argv[1]
+    passed = True
     try:
         for argument in sys.argv[2:]:
             build, _, folder = argument.partition("=")
@@ -231,9 +300,12 @@ def main():
             if mode == "synth":
                 report_synth(build, Path(folder))
             else:
-                report_pnr(build, Path(folder))
+                passed = report_pnr(build, Path(folder)) and passed
     except ReportError as error:
         print(f"report: {error}", file=sys.stderr)
+        return 1
+    if not passed:
+        print("report: layout unfinished or missed for at least one unit", file=sys.stderr)
         return 1
     return 0
 

@@ -55,23 +55,40 @@ $(addprefix synth-,$(SYN_BUILDS)): synth-%: syn-tools
 # ============================================================================
 # Layout
 # ============================================================================
-# The 32 KiB, 4-way layout build synthesizes to about 229,000 cells, far past
-# what the flow places and routes in reasonable time and memory. make pnr lays
-# out the same capacity and ways with the queues at their smallest tested
-# sizes. ABC maps it with the area script, which takes a fraction of the time
-# of the speed script, and the flow repairs timing after placement.
-PARAMS_pnr := $(PARAMS_layout) MSHRS=4 IQ_DEPTH=0 VICTIMS=2 SNOOP_DEPTH=2 PADDR_WIDTH=32
+# jl2_top holds no logic of its own, so the layout build (32 KiB, 4 ways) is
+# laid out unit by unit, each unit as its own top. Two units map past 40,000
+# cells at the default queue sizes and are laid out at their smallest tested
+# size instead: jl2_mshr with MSHRS=4 (68,423 cells at 16) and jl2_snoop with
+# SNOOP_DEPTH=2 (40,212 cells at 8). ABC maps every unit with its area script.
+PNR_UNITS := req_pipe mshr snoop core_if data_ctrl tag_array victim_buf \
+             fabric_if inv_queue regs
 
-pnr: syn-tools
-	@mkdir -p $(SYN_DIR)/$(PNR_BUILD)
-	@echo "pnr $(PNR_BUILD): $(PARAMS_$(PNR_BUILD))"
-	@$(call flow_make,$(PNR_BUILD)) ABC_AREA=1 > $(SYN_DIR)/$(PNR_BUILD)/pnr.log 2>&1 \
-	  || { tail -30 $(SYN_DIR)/$(PNR_BUILD)/pnr.log; echo "pnr: flow failed, see $(SYN_DIR)/$(PNR_BUILD)/pnr.log"; exit 1; }
-	@rm -f $(call syn_reports,$(PNR_BUILD))/jl2_pnr_timing.rpt
-	@$(call flow_make,$(PNR_BUILD)) RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=jl2_pnr_timing run \
-	  > $(SYN_DIR)/$(PNR_BUILD)/pnr_timing.log 2>&1 \
-	  || { tail -30 $(SYN_DIR)/$(PNR_BUILD)/pnr_timing.log; echo "pnr: timing failed, see $(SYN_DIR)/$(PNR_BUILD)/pnr_timing.log"; exit 1; }
-	@python3 syn/report.py pnr $(PNR_BUILD)=$(call syn_reports,$(PNR_BUILD))
+$(foreach u,$(PNR_UNITS),$(eval PARAMS_pnr_$(u) := $(PARAMS_layout)))
+PARAMS_pnr_mshr     := $(PARAMS_layout) MSHRS=4
+PARAMS_pnr_snoop    := $(PARAMS_layout) SNOOP_DEPTH=2
+PARAMS_pnr_req_pipe := $(PARAMS_layout) MSHRS=4
+
+pnr_flow = $(call flow_make,pnr_$(1)) JL2_UNIT=$(1) ABC_AREA=1
+pnr_reports = $(foreach u,$(PNR_UNITS),$(u)=$(call syn_reports,pnr_$(u)))
+
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@python3 syn/report.py pnr $(pnr_reports)
+
+# Prints what the unit runs reached so far, and fails for any unit unfinished
+pnr-report:
+	@python3 syn/report.py pnr $(pnr_reports)
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: syn-tools
+	@mkdir -p $(SYN_DIR)/pnr_$*
+	@echo "pnr $*: $(PARAMS_pnr_$*)"
+	@$(call pnr_flow,$*) > $(SYN_DIR)/pnr_$*/pnr.log 2>&1 \
+	  || { tail -30 $(SYN_DIR)/pnr_$*/pnr.log; echo "pnr $*: flow failed, see $(SYN_DIR)/pnr_$*/pnr.log"; exit 1; }
+	@rm -f $(call syn_reports,pnr_$*)/jl2_pnr_timing.rpt
+	@$(call pnr_flow,$*) RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=jl2_pnr_timing run \
+	  > $(SYN_DIR)/pnr_$*/pnr_timing.log 2>&1 \
+	  || { tail -30 $(SYN_DIR)/pnr_$*/pnr_timing.log; echo "pnr $*: timing failed, see $(SYN_DIR)/pnr_$*/pnr_timing.log"; exit 1; }
 
 # ============================================================================
 # Gate-level reset check
