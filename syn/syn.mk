@@ -91,11 +91,14 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: syn-tools
 	  || { tail -30 $(SYN_DIR)/pnr_$*/pnr_timing.log; echo "pnr $*: timing failed, see $(SYN_DIR)/pnr_$*/pnr_timing.log"; exit 1; }
 
 # ============================================================================
-# Gate-level reset check
+# Gate-level tests
 # ============================================================================
-# The synthesized layout netlist starts from X in Icarus, is held in reset and
-# must keep every control output known afterwards. Run make synth first.
+# The synthesized layout netlist runs in Icarus from X. The reset test holds
+# the inputs idle and checks that every control output is known after reset.
+# The read test drives one read miss, a store hit and a read hit through the
+# core and fabric ports. Run make synth first.
 GLS_NETLIST := $(SYN_DIR)/layout/results/asap7/jl2_layout/base/1_2_yosys.v
+GLS_TESTS   := reset read
 GLS_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
@@ -106,11 +109,13 @@ gls:
 	done
 	@test -f $(GLS_NETLIST) || { echo "gls: no netlist $(GLS_NETLIST), run make synth"; exit 1; }
 	@mkdir -p $(SYN_DIR)/gls
-	@echo "gls: reset from X on the layout netlist"
-	@iverilog -g2005 -o $(SYN_DIR)/gls/reset.vvp -s jl2_gls_reset_tb \
-	  dv/gls/jl2_gls_reset_tb.v $(GLS_NETLIST) $(GLS_CELLS) $(MACRO_SIM) \
-	  > $(SYN_DIR)/gls/compile.log 2>&1 \
-	  || { tail -20 $(SYN_DIR)/gls/compile.log; exit 1; }
-	@vvp -n $(SYN_DIR)/gls/reset.vvp > $(SYN_DIR)/gls/reset.log 2>&1; \
-	  grep "^gls reset" $(SYN_DIR)/gls/reset.log; \
-	  grep -qx PASS $(SYN_DIR)/gls/reset.log || { tail -20 $(SYN_DIR)/gls/reset.log; echo "gls: FAIL"; exit 1; }
+	@status=0; for test in $(GLS_TESTS); do \
+	  echo "gls $$test: layout netlist"; \
+	  iverilog -g2005 -o $(SYN_DIR)/gls/$$test.vvp -s jl2_gls_$${test}_tb \
+	    dv/gls/jl2_gls_$${test}_tb.v $(GLS_NETLIST) $(GLS_CELLS) $(MACRO_SIM) \
+	    > $(SYN_DIR)/gls/$$test.compile.log 2>&1 \
+	    || { tail -20 $(SYN_DIR)/gls/$$test.compile.log; status=1; continue; }; \
+	  vvp -n $(SYN_DIR)/gls/$$test.vvp > $(SYN_DIR)/gls/$$test.log 2>&1; \
+	  grep "^gls $$test" $(SYN_DIR)/gls/$$test.log; \
+	  grep -qx PASS $(SYN_DIR)/gls/$$test.log || { tail -20 $(SYN_DIR)/gls/$$test.log; echo "gls $$test: FAIL"; status=1; }; \
+	done; exit $$status
