@@ -56,10 +56,12 @@ $(addprefix synth-,$(SYN_BUILDS)): synth-%: syn-tools
 # Layout
 # ============================================================================
 # jl2_top holds no logic of its own, so the layout build (32 KiB, 4 ways) is
-# laid out unit by unit, each unit as its own top. Two units map past 40,000
-# cells at the default queue sizes and are laid out at their smallest tested
-# size instead: jl2_mshr with MSHRS=4 (68,423 cells at 16) and jl2_snoop with
-# SNOOP_DEPTH=2 (40,212 cells at 8). ABC maps every unit with its area script.
+# laid out unit by unit, each unit as its own top. Units that map past 40,000
+# cells at the default queue sizes run at a smaller tested size: jl2_mshr
+# with MSHRS=4 (68,423 cells at 16, 19,973 at 4) and jl2_snoop with
+# SNOOP_DEPTH=2 (40,212 cells at 8). jl2_req_pipe is laid out whole with
+# MSHRS=4 to match jl2_mshr, at 41,483 cells (42,856 at 16). ABC maps every
+# unit with its area script.
 PNR_UNITS := req_pipe mshr snoop core_if data_ctrl tag_array victim_buf \
              fabric_if inv_queue regs
 
