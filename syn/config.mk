@@ -55,3 +55,7 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.55
 export MACRO_PLACE_HALO   = 2 2
+
+# Pins one track apart. Units with 256-bit data ports (jl2_req_pipe has over
+# 5,000 pins) otherwise need a die far larger than their cells.
+export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
