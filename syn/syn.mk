@@ -61,7 +61,8 @@ $(addprefix synth-,$(SYN_BUILDS)): synth-%: syn-tools
 # with MSHRS=4 (68,423 cells at 16, 19,973 at 4) and jl2_snoop with
 # SNOOP_DEPTH=2 (40,212 cells at 8). jl2_req_pipe is laid out whole with
 # MSHRS=4 to match jl2_mshr, at 41,483 cells (42,856 at 16). ABC maps every
-# unit with its area script.
+# unit with its area script. jl2_tag_array is almost all macro, and its six
+# tiles do not fit a die at the usual 40% utilization.
 PNR_UNITS := req_pipe mshr snoop core_if data_ctrl tag_array victim_buf \
              fabric_if inv_queue regs
 
@@ -70,7 +71,11 @@ PARAMS_pnr_mshr     := $(PARAMS_layout) MSHRS=4
 PARAMS_pnr_snoop    := $(PARAMS_layout) SNOOP_DEPTH=2
 PARAMS_pnr_req_pipe := $(PARAMS_layout) MSHRS=4
 
-pnr_flow = $(call flow_make,pnr_$(1)) JL2_UNIT=$(1) ABC_AREA=1
+$(foreach u,$(PNR_UNITS),$(eval UTILIZATION_pnr_$(u) := 40))
+UTILIZATION_pnr_tag_array := 20
+
+pnr_flow = $(call flow_make,pnr_$(1)) JL2_UNIT=$(1) ABC_AREA=1 \
+  CORE_UTILIZATION=$(UTILIZATION_pnr_$(1))
 pnr_reports = $(foreach u,$(PNR_UNITS),$(u)=$(call syn_reports,pnr_$(u)))
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
