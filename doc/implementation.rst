@@ -31,15 +31,12 @@ Build     Parameters                                     Target
 ========= ============================================== =======================
 default   Default parameters (256 KiB, 8 ways)           ``make synth``
 layout    CAPACITY=32768 WAYS=4                          ``make synth``
-pnr       CAPACITY=32768 WAYS=4 MSHRS=4 IQ_DEPTH=0       ``make pnr``
-          VICTIMS=2 SNOOP_DEPTH=2 PADDR_WIDTH=32
+pnr_<u>   CAPACITY=32768 WAYS=4, one unit (section 7)    ``make pnr``
 ========= ============================================== =======================
 
 The layout build synthesizes to about 229,000 cells, which is more than the
 flow places and routes within the run time and memory of one machine.
-``make pnr`` therefore lays out the same capacity and ways with the queues
-at their smallest tested sizes, and it maps that netlist with the ABC area
-script to shorten synthesis. Timing is repaired by the flow after placement.
+``make pnr`` therefore lays it out unit by unit, as section 7 describes.
 
 2 Register-file macros
 ======================
@@ -58,7 +55,18 @@ simulation.
 
 One clock, ``clk``, has a period of 2778 ps (360 MHz). Every neighbour is
 assumed to launch and capture on flops at the port and to use 30% of the
-cycle for its own logic and wire. The SDC has no timing exception.
+cycle for its own logic and wire. The SDC has no timing exception, and it
+names no design, so it serves ``jl2_top`` and every unit laid out alone.
+
+Input delays are given from the clock pin of one register of the block
+(``-reference_pin``). Before clock-tree synthesis that pin has an ideal
+arrival and the delays are those of the table. Afterwards they include the
+insertion delay of the tree, which a neighbour's launching flops see too.
+Given from the ideal clock, every input of ``jl2_fabric_if`` failed hold by
+57 ps at BC and 114 ps at WC after the tree was built, and the flow stopped
+after 1,815 hold buffers with the violation unrepaired. Output delays are
+given from the ideal clock, which makes their setup check pessimistic by the
+insertion delay and their hold check easy to meet.
 
 The port constraints are listed below.
 
@@ -132,9 +140,7 @@ worst path running from ``p3_alloc_reg`` in ``jl2_req_pipe`` to an MSHR entry
 valid flag. That check is not part of ``make synth``, and the figures after
 placement are still to be measured.
 
-``make pnr`` has not yet completed a run, so the layout figures (slack at
-both corners, core area, utilization, power and router DRC count) are not
-yet measured.
+The layout figures are in section 7.
 
 6 Gate-level reset check
 ========================
@@ -152,3 +158,58 @@ The check passed on the layout netlist. ``s_core_req_ready`` rose 128 cycles
 after reset, at the end of the tag walk, and inbound credits were returned in
 32 cycles. The check has not yet been seen to fail on a deliberately broken
 netlist, and no top-level test of ``dv/`` has been run on the netlist.
+
+7 Layout
+========
+
+7.1 Partition
+-------------
+
+``jl2_top`` contains no logic of its own, only the instances of its units
+and the nets between them. ``make pnr`` lays out the layout build (32 KiB, 4
+ways) one unit at a time, each unit synthesized, placed and routed as its
+own top from ``syn/config.mk`` and ``syn/jl2_top.sdc``. The RAM wrappers and
+their macros are laid out inside the unit that owns them. A unit that maps
+to more than about 40,000 cells at the default queue sizes is laid out at
+its smallest tested size instead. The units run one after another, or in
+parallel with ``make -jN pnr``, and each works in ``build/syn/pnr_<unit>``.
+
+The units, their parameters and their sizes after synthesis (ABC area
+script) are listed below.
+
+============== ============================ =========== =========== ======
+Unit           Parameters laid out          Cells,      Cells,      Macros
+                                            defaults    laid out
+============== ============================ =========== =========== ======
+jl2_req_pipe   MSHRS=4                      42,856      41,483      7
+jl2_mshr       MSHRS=4                      68,423      19,973      0
+jl2_snoop      SNOOP_DEPTH=2                40,212      13,251      0
+jl2_victim_buf defaults                     32,607      32,607      0
+jl2_data_ctrl  defaults                     30,400      30,400      32
+jl2_core_if    defaults                     17,074      17,074      0
+jl2_fabric_if  defaults                     6,383       6,383       0
+jl2_inv_queue  defaults                     3,191       3,191       0
+jl2_regs       defaults                     657         657         0
+jl2_tag_array  defaults                     240         240         6
+============== ============================ =========== =========== ======
+
+Every unit is laid out with CAPACITY=32768 and WAYS=4. ``jl2_req_pipe`` is
+laid out whole at MSHRS=4 to match ``jl2_mshr``, although it stays slightly
+above 40,000 cells. Its size hardly depends on MSHRS and it was not split.
+The macros are ``fakeregfile_128x64`` tiles in ``jl2_data_ctrl`` and
+``jl2_tag_array`` and ``fakeregfile_32x46`` tiles in the replay queue of
+``jl2_req_pipe``.
+
+7.2 Floorplan settings
+----------------------
+
+The core is sized for 40% utilization at an aspect ratio of 1.
+``jl2_tag_array`` is the exception at 20%, because its six tiles did not fit
+the die at 40% and macro placement stopped. Pins are placed one routing
+track apart (``PLACE_PINS_ARGS``). With the default spacing of two tracks the
+2,574 pins of ``jl2_fabric_if`` did not fit its die, and ``jl2_req_pipe`` has
+5,254 pins.
+
+Each unit is timed alone against the port budgets of section 3, so a path
+that crosses units is checked as two halves, each within its own budget.
+The sum of the halves is not checked by ``make pnr``.
