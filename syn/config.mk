@@ -2,17 +2,19 @@
 # config.mk : OpenROAD flow settings for jl2_top on ASAP7
 # ============================================================================
 # Read by the stock flow for make synth and make pnr. JL2_BUILD names the
-# build and JL2_TOP_PARAMS holds its top parameters as name/value pairs.
+# build, JL2_UNIT the module laid out as top (jl2_<unit>) and JL2_TOP_PARAMS
+# the top parameters as name/value pairs.
 
 JL2_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 JL2_BUILD      ?= default
+JL2_UNIT       ?= top
 JL2_TOP_PARAMS ?=
 
 # ============================================================================
 # Design
 # ============================================================================
 export PLATFORM        = asap7
-export DESIGN_NAME     = jl2_top
+export DESIGN_NAME     = jl2_$(JL2_UNIT)
 export DESIGN_NICKNAME = jl2_$(JL2_BUILD)
 
 export VERILOG_FILES        = $(addprefix $(JL2_ROOT)/,$(shell grep -v -e '^+' -e '^\#' -e '^$$' $(JL2_ROOT)/rtl/jl2_rtl.f))
@@ -53,3 +55,7 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.55
 export MACRO_PLACE_HALO   = 2 2
+
+# Pins one track apart. Units with 256-bit data ports (jl2_req_pipe has over
+# 5,000 pins) otherwise need a die far larger than their cells.
+export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
