@@ -589,6 +589,21 @@ module jl2_home (
           act[line] = t;
           return;
         end
+        // A test can also ask for one UpgradeGrant to an Upgrade that must be
+        // answered with data, because its sender was invalidated meanwhile.
+        // The cache refuses it, so nobody is left holding the line.
+        if (lost_grant && lost_grant_line == line && t.as_unique &&
+            t.req.op == `JL2_REQ_UPG) begin
+          send_hrsp(t.cache, `JL2_SRSP_UPGGRANT, int'(t.req.txn), line, `JL2_ST_E);
+          d.owner = -1;
+          d.sharers = '0;
+          dir_put(line, d);
+          lost_grants++;
+          lost_grant = 0;
+          t.granted = 1;
+          act[line] = t;
+          return;
+        end
         if (t.dataless) begin
           state = (t.was_owner || t.dirty_seen) ? `JL2_ST_M : `JL2_ST_E;
           send_hrsp(t.cache, `JL2_SRSP_UPGGRANT, int'(t.req.txn), line, state);

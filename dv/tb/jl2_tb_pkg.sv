@@ -296,6 +296,12 @@ package jl2_tb_pkg;
   line_t bad_grant_line;
   int bad_grants;
 
+  // One UpgradeGrant to an Upgrade of a line whose sender was invalidated
+  // first, once set
+  bit lost_grant;
+  line_t lost_grant_line;
+  int lost_grants;
+
   // ==========================================================================
   // Error accounting
   // ==========================================================================
