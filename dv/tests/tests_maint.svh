@@ -96,6 +96,9 @@ int mt_evcs     [longint];
 int mt_wb_beats [longint];
 int mt_wb_dirty [longint];
 int mt_compacks [longint];
+int mt_gains    [longint];
+int mt_wbs_gain [longint];
+int mt_evcs_gain[longint];
 
 function automatic longint mt_key(int c, line_t line);
   return (longint'(c) << 48) | longint'(line);
@@ -107,6 +110,7 @@ localparam int MT_EVCS = 2;
 localparam int MT_BEATS = 3;
 localparam int MT_DIRTY = 4;
 localparam int MT_COMPACKS = 5;
+localparam int MT_GAINS = 6;
 
 function automatic int mt_count(int which, int c, line_t line);
   longint k;
@@ -117,6 +121,7 @@ function automatic int mt_count(int which, int c, line_t line);
     MT_EVCS: return mt_evcs.exists(k) ? mt_evcs[k] : 0;
     MT_BEATS: return mt_wb_beats.exists(k) ? mt_wb_beats[k] : 0;
     MT_DIRTY: return mt_wb_dirty.exists(k) ? mt_wb_dirty[k] : 0;
+    MT_GAINS: return mt_gains.exists(k) ? mt_gains[k] : 0;
     default: return mt_compacks.exists(k) ? mt_compacks[k] : 0;
   endcase
 endfunction
@@ -133,6 +138,13 @@ always @(posedge clk) begin
         mt_reqs[k] = (mt_reqs.exists(k) ? mt_reqs[k] : 0) + 1;
         if (e.op == int'(`JL2_REQ_WB)) mt_wbs[k] = (mt_wbs.exists(k) ? mt_wbs[k] : 0) + 1;
         if (e.op == int'(`JL2_REQ_EVC)) mt_evcs[k] = (mt_evcs.exists(k) ? mt_evcs[k] : 0) + 1;
+
+        // Eviction messages counted up to the latest ReadUnique or Upgrade
+        if (e.op == int'(`JL2_REQ_RU) || e.op == int'(`JL2_REQ_UPG)) begin
+          mt_gains[k] = (mt_gains.exists(k) ? mt_gains[k] : 0) + 1;
+          mt_wbs_gain[k] = mt_wbs.exists(k) ? mt_wbs[k] : 0;
+          mt_evcs_gain[k] = mt_evcs.exists(k) ? mt_evcs[k] : 0;
+        end
       end
       CH_CDAT: begin
         if (e.op == int'(`JL2_MDAT_WB)) begin
@@ -156,6 +168,7 @@ typedef struct {
   int evcs;
   int beats;
   int dirty;
+  int gains;
 } mt_snap_t;
 
 function automatic mt_snap_t mt_snap(int c, line_t line);
@@ -165,6 +178,7 @@ function automatic mt_snap_t mt_snap(int c, line_t line);
   s.evcs  = mt_count(MT_EVCS, c, line);
   s.beats = mt_count(MT_BEATS, c, line);
   s.dirty = mt_count(MT_DIRTY, c, line);
+  s.gains = mt_count(MT_GAINS, c, line);
   return s;
 endfunction
 
@@ -176,7 +190,26 @@ function automatic mt_snap_t mt_since(int c, line_t line, mt_snap_t prior);
   s.evcs -= prior.evcs;
   s.beats -= prior.beats;
   s.dirty -= prior.dirty;
+  s.gains -= prior.gains;
   return s;
+endfunction
+
+// Writebacks and EvictCleans of the op itself. A CLEAN or INVAL that finds
+// the line gone sends ReadUnique or Upgrade first, and an eviction of the
+// line by the same cache can come before that request, so only the messages
+// after the op's last gain request are its own.
+function automatic void mt_own(int c, line_t line, mt_snap_t prior, output int wbs,
+                               output int evcs);
+  mt_snap_t m;
+  longint   k;
+  m = mt_since(c, line, prior);
+  k = mt_key(c, line);
+  wbs  = m.wbs;
+  evcs = m.evcs;
+  if (m.gains > 0) begin
+    wbs  = mt_count(MT_WBS, c, line) - mt_wbs_gain[k];
+    evcs = mt_count(MT_EVCS, c, line) - mt_evcs_gain[k];
+  end
 endfunction
 
 // ============================================================================
@@ -260,6 +293,7 @@ int mt_checked [2];
 int mt_skipped [2];
 int mt_dirty_checks;
 int mt_evicted;
+int mt_evicted_first;
 int mt_check_fail;
 int mt_inflight[MAX_CACHES];
 
@@ -277,6 +311,8 @@ task automatic mt_check_op(int c, bit [3:0] op, line_t line, int ticket, mt_snap
   int           code;
   dir_t         d;
   string        what;
+  int           own_wbs;
+  int           own_evcs;
   kind = (op == `JL2_OP_CLEAN) ? 0 : 1;
   what = (kind == 0) ? "CLEAN" : "INVAL";
   wait_ticket(ticket, r);
@@ -296,7 +332,8 @@ task automatic mt_check_op(int c, bit [3:0] op, line_t line, int ticket, mt_snap
       return;
     end
     m = mt_since(c, line, prior);
-    if (mt_line_settled(line) && m.beats >= 2 * m.wbs && (kind == 0 || m.wbs + m.evcs > 0) &&
+    mt_own(c, line, prior, own_wbs, own_evcs);
+    if (mt_line_settled(line) && m.beats >= 2 * m.wbs && (kind == 0 || own_wbs + own_evcs > 0) &&
         (kind == 1 || (mt_code(c, line) & MT_IN_TAGS) != 0 || m.evcs > 0))
       break;
     if (waited > 20000) begin
@@ -331,9 +368,11 @@ task automatic mt_check_op(int c, bit [3:0] op, line_t line, int ticket, mt_snap
                        mt_state_str(c, line)));
     mt_check_fail++;
   end
-  if ((kind == 1 && m.wbs + m.evcs != 1) || m.wbs > 1) begin
+  mt_own(c, line, prior, own_wbs, own_evcs);
+  if (m.gains > 0 && own_wbs + own_evcs != m.wbs + m.evcs) mt_evicted_first++;
+  if ((kind == 1 && own_wbs + own_evcs != 1) || own_wbs > 1) begin
     tb_error($sformatf("%s: %s of line 0x%0h sent %0d Writebacks and %0d EvictCleans", tag,
-                       what, line, m.wbs, m.evcs));
+                       what, line, own_wbs, own_evcs));
     mt_check_fail++;
   end
 
@@ -620,6 +659,8 @@ task automatic t_maint_rand();
   $display("%s: checked %0d CLEAN and %0d INVAL, %0d with dirty data, %0d CLEAN lines evicted before the check, skipped %0d CLEAN and %0d INVAL on busy lines, %0d check failures",
            tag, mt_checked[0], mt_checked[1], mt_dirty_checks, mt_evicted, mt_skipped[0],
            mt_skipped[1], mt_check_fail);
+  $display("%s: %0d checked ops met an eviction of their line before their own request",
+           tag, mt_evicted_first);
   check(mt_checked[0] > 0 && mt_checked[1] > 0, $sformatf("%s: no CLEAN or no INVAL checked", tag
         ));
   check(mt_dirty_checks > 0, $sformatf("%s: no check met dirty data", tag));
@@ -931,7 +972,7 @@ endtask
 // A snoop from another cache's request crosses the op. With the Writebacks
 // held at the home the snoop always meets the line before the WbAck.
 task automatic t_maint_cross();
-  int wb_state[8];
+  int wb_states[8];
   if (NCACHES < 2) begin
     tb_error("maint_cross needs two caches");
     return;
@@ -940,10 +981,11 @@ task automatic t_maint_cross();
     bit [3:0] op;
     bit inv, held;
     line_t l;
-    line_data_t d;
+    line_data_t d, old_mem;
     int t0, t1;
     core_result_t r0, r1;
     bit [2:0] st;
+    int wb_state;
     mt_snap_t prior;
     string what;
     op = (k % 2 == 0) ? `JL2_OP_CLEAN : `JL2_OP_INVAL;
@@ -955,6 +997,7 @@ task automatic t_maint_cross();
     d = {mt_beat_values(0), mt_beat_values(0)};
     store_line(0, l, d);
     wait_quiet();
+    old_mem = mem_read(l);
     prior = mt_snap(0, l);
     cfg.home_hold_wb = held;
     nb_simple(0, op, addr_of(l), t0);
@@ -973,14 +1016,27 @@ task automatic t_maint_cross();
     mt_settle(l, what);
     void'(mt_check_directory(l, what));
 
-    // After a SnpInv the other cache holds the newest data dirty, so memory
-    // is checked only after a SnpShared
-    if (!inv && jl2_ref_pkg::jl2_ref_check_mem_line(longint'(l), mem_read(l), cycle) != 0)
-      tb_error($sformatf("%s: memory is not the last write", what));
+    wb_state = -1;
     foreach (fab_log[i])
     if (fab_log[i].cyc >= r0.accept_cycle && fab_log[i].cache == 0 && fab_log[i].line == l &&
-          fab_log[i].chan == CH_CDAT && fab_log[i].op == int'(`JL2_MDAT_WB) && fab_log[i].flag == 0)
-      wb_state[fab_log[i].state]++;
+          fab_log[i].chan == CH_CDAT && fab_log[i].op == int'(`JL2_MDAT_WB) && fab_log[i].flag == 0) begin
+      wb_states[fab_log[i].state]++;
+      wb_state = int'(fab_log[i].state);
+    end
+    check(wb_state >= 0, $sformatf("%s: no Writeback data from cache 0", what));
+
+    // After a SnpShared memory holds the Writeback data. After a SnpInv the
+    // dirty data went to the other cache with the snoop, so memory changes
+    // only when the Writeback data left before the snoop (state M).
+    if (!inv) begin
+      if (jl2_ref_pkg::jl2_ref_check_mem_line(longint'(l), mem_read(l), cycle) != 0)
+        tb_error($sformatf("%s: memory is not the last write", what));
+    end else if (wb_state == int'(`JL2_ST_I)) begin
+      check_line(mem_read(l), old_mem, {what, ": memory after Writeback data I"});
+    end else begin
+      check_eq(wb_state, `JL2_ST_M, {what, ": Writeback data state"});
+      check_line(mem_read(l), d, {what, ": memory after Writeback data M"});
+    end
     if (held) begin
       bit [2:0] want0, want1;
       if (op == `JL2_OP_CLEAN && !inv) want0 = `JL2_ST_S;
@@ -989,16 +1045,139 @@ task automatic t_maint_cross();
       check(mt_state(0, l) == want0 && mt_state(1, l) == want1, $sformatf(
             "%s: final states %s and %s", what, mt_state_str(0, l), mt_state_str(1, l)));
     end
-    $display("%s: final %s / %s, %0d Writebacks", what, mt_state_str(0, l), mt_state_str(1, l),
-             mt_since(0, l, prior).wbs);
+    $display("%s: final %s / %s, %0d Writebacks, data state %0d", what, mt_state_str(0, l),
+             mt_state_str(1, l), mt_since(0, l, prior).wbs, wb_state);
+
+    // The other cache's INVAL leaves every copy gone and memory as the model
+    inval(1, addr_of(l), st);
+    expect_ok(st, {what, " INVAL of the other cache"});
+    mt_settle(l, {what, " INVAL of the other cache"});
+    check(mt_state(0, l) == `JL2_ST_I && mt_state(1, l) == `JL2_ST_I, $sformatf(
+          "%s: final INVAL left %s and %s", what, mt_state_str(0, l), mt_state_str(1, l)));
+    void'(mt_check_directory(l, {what, " after the final INVAL"}));
+    if (jl2_ref_pkg::jl2_ref_check_mem_line(longint'(l), mem_read(l), cycle) != 0)
+      tb_error($sformatf("%s: memory is not the last write after the final INVAL", what));
   end
   cfg.home_hold_wb = 0;
-  $display("maint_cross: Writeback data states M %0d, O %0d, I %0d (beat 0)", wb_state[4],
-           wb_state[3], wb_state[0]);
-  check(wb_state[0] > 0 && wb_state[3] > 0, "maint_cross: no crossing gave Writeback data O and I");
+  $display("maint_cross: Writeback data states M %0d, O %0d, I %0d (beat 0)", wb_states[4],
+           wb_states[3], wb_states[0]);
+  check(wb_states[0] > 0 && wb_states[3] > 0,
+        "maint_cross: no crossing gave Writeback data O and I");
   check(jl2_ref_pkg::jl2_ref_finish(cycle) == 0, "maint_cross: reference model errors");
 endtask
 `JL2_TEST(maint_cross)
+
+// A request of cache 0 meets its own CLEAN while the Writeback waits at the
+// home. The other cache's request crosses first, so cache 0 no longer holds
+// the line (SnpInv) or holds it in S (SnpShared), and only the open CLEAN
+// keeps the new request from opening a second transaction on the line.
+task automatic t_maint_pinned_miss();
+  int crossed[2];
+  if (NCACHES < 2) begin
+    tb_error("maint_pinned_miss needs two caches");
+    return;
+  end
+  for (int k = 0; k < 8; k++) begin
+    bit inv, store;
+    line_t l;
+    line_data_t d, want;
+    beat_t b0, b1;
+    int tc, t1, t2;
+    core_result_t rc, r1, r2;
+    bit [2:0] st;
+    mt_snap_t prior;
+    longint since, wb_done, next_req;
+    int beats, reqs;
+    string what;
+    store = k % 2 != 0;
+    inv = (k / 2) % 2 != 0;
+    what = $sformatf("maint_pinned_miss %s after %s %0d", store ? "STORE" : "LOAD",
+                     inv ? "SnpInv" : "SnpShared", k);
+    l = line_at(1700 + k, 70 + k);
+    d = {mt_beat_values(0), mt_beat_values(0)};
+    store_line(0, l, d);
+    wait_quiet();
+
+    // CLEAN with its Writeback held, then the other cache's request
+    cfg.home_hold_wb = 1;
+    since = cycle;
+    prior = mt_snap(0, l);
+    nb_simple(0, `JL2_OP_CLEAN, addr_of(l), tc);
+    wait_cycles(30);
+    b1 = mt_beat_values(1);
+    want = d;
+    if (inv) begin
+      nb_store(1, addr_of(l, 1), b1, ALL_BYTES, t1);
+      want = put_beat(want, 1, b1);
+    end else begin
+      nb_load(1, addr_of(l), 1, t1);
+    end
+    wait_ticket(t1, r1);
+    expect_ok(r1.status, {what, " other cache"});
+    if (mt_state(0, l) == (inv ? `JL2_ST_I : `JL2_ST_O)) crossed[inv]++;
+    else
+      tb_error($sformatf("%s: cache 0 holds the line as %s after the crossing", what,
+                         mt_state_str(0, l)));
+
+    // Cache 0 misses, or reads or needs E on its O copy, while the CLEAN is
+    // open
+    b0 = mt_beat_values(0);
+    if (store) begin
+      nb_store(0, addr_of(l), b0, ALL_BYTES, t2);
+      want = put_beat(want, 0, b0);
+    end else begin
+      nb_load(0, addr_of(l), 1, t2);
+    end
+    wait_cycles(100);
+    check_eq(mt_since(0, l, prior).reqs, 1, {what, ": requests while the CLEAN is open"});
+    check(!result_ready(tc), $sformatf("%s: CLEAN answered before its WbAck", what));
+    cfg.home_hold_wb = 0;
+    wait_ticket(tc, rc);
+    wait_ticket(t2, r2);
+    expect_ok(rc.status, {what, " CLEAN"});
+    expect_ok(r2.status, {what, " request after the CLEAN"});
+    if (!store) check_line(r2.data, want, {what, " load after the CLEAN"});
+    mt_settle(l, what);
+
+    // The new request leaves only after the last Writeback beat
+    wb_done = 0;
+    next_req = 0;
+    beats = 0;
+    reqs = 0;
+    foreach (fab_log[i]) begin
+      if (fab_log[i].cache != 0 || fab_log[i].line != l || fab_log[i].cyc < since) continue;
+      if (fab_log[i].chan == CH_CDAT && fab_log[i].op == int'(`JL2_MDAT_WB)) begin
+        beats++;
+        if (beats == 2) wb_done = fab_log[i].cyc;
+      end
+      if (fab_log[i].chan == CH_REQ) begin
+        reqs++;
+        if (reqs == 2) next_req = fab_log[i].cyc;
+      end
+    end
+    $display("%s: Writeback data done at %0d, next request at %0d, CLEAN answered at %0d, request at %0d, final %s / %s",
+             what, wb_done, next_req, rc.last_cycle, r2.last_cycle, mt_state_str(0, l),
+             mt_state_str(1, l));
+    check_eq(reqs, (inv || store) ? 2 : 1, {what, ": requests"});
+    check(wb_done != 0 && (next_req == 0 || next_req > wb_done), $sformatf(
+          "%s: request at %0d before the Writeback data was done at %0d", what, next_req, wb_done));
+    check(mt_state(0, l) == (store ? `JL2_ST_M : `JL2_ST_S), $sformatf(
+          "%s: cache 0 final %s", what, mt_state_str(0, l)));
+    void'(mt_check_directory(l, what));
+
+    // Memory as the model once cache 0 gives the line up
+    inval(0, addr_of(l), st);
+    expect_ok(st, {what, " final INVAL"});
+    mt_settle(l, {what, " final INVAL"});
+    check_line(mem_read(l), want, {what, ": memory after the final INVAL"});
+    if (jl2_ref_pkg::jl2_ref_check_mem_line(longint'(l), mem_read(l), cycle) != 0)
+      tb_error($sformatf("%s: memory is not the last write after the final INVAL", what));
+  end
+  $display("maint_pinned_miss: CLEAN crossed by SnpShared %0d times, by SnpInv %0d times",
+           crossed[0], crossed[1]);
+  check(jl2_ref_pkg::jl2_ref_finish(cycle) == 0, "maint_pinned_miss: reference model errors");
+endtask
+`JL2_TEST(maint_pinned_miss)
 
 // ============================================================================
 // Register reads
@@ -1007,18 +1186,19 @@ function automatic bit [31:0] mt_bit(int err_type);
   return 32'h1 << (err_type - 1);
 endfunction
 
-task automatic mt_expect_err(int status, int info, addr_t addr, bit irq_on, string what);
+task automatic mt_expect_err(int status, int info, addr_t addr, bit irq_on, string what,
+                             int c = 0);
   bit [31:0] v;
   bit err;
-  apb_read(0, `JL2_REG_ERR_STATUS, v, err);
+  apb_read(c, `JL2_REG_ERR_STATUS, v, err);
   check_eq(v, 32'(status), {what, ": ERR_STATUS"});
-  apb_read(0, `JL2_REG_ERR_INFO, v, err);
+  apb_read(c, `JL2_REG_ERR_INFO, v, err);
   check_eq(v, 32'(info), {what, ": ERR_INFO"});
-  apb_read(0, `JL2_REG_ERR_ADDR, v, err);
+  apb_read(c, `JL2_REG_ERR_ADDR, v, err);
   check_eq(v, addr[31:0], {what, ": ERR_ADDR"});
-  apb_read(0, `JL2_REG_ERR_ADDR_HI, v, err);
+  apb_read(c, `JL2_REG_ERR_ADDR_HI, v, err);
   check_eq(v, 32'(addr >> 32), {what, ": ERR_ADDR_HI"});
-  check(irq[0] == irq_on, $sformatf("%s: irq %0d, expected %0d", what, irq[0], irq_on));
+  check(irq[c] == irq_on, $sformatf("%s: irq %0d, expected %0d", what, irq[c], irq_on));
 endtask
 
 // ============================================================================
@@ -1205,10 +1385,92 @@ endtask
 `JL2_TEST(err_mshr_targets)
 
 // ============================================================================
+// err_upg_lost: UpgradeGrant for an Upgrade whose line was invalidated
+// ============================================================================
+// Both sharers INVAL the line at once, so both send Upgrade. The home serves
+// one and invalidates the other, and then grants the loser's Upgrade without
+// data, which the loser must refuse.
+task automatic t_err_upg_lost();
+  bit err;
+  int lost_seen[2];
+  if (NCACHES < 2) begin
+    tb_error("err_upg_lost needs two caches");
+    return;
+  end
+  cfg.home_random  = 0;
+  cfg.home_latency = 60;
+  jl2_ref_pkg::sb_enable = 0;
+  expect_proto_err++;
+  for (int c = 0; c < 2; c++) apb_write(c, `JL2_REG_IRQ_ENABLE, mt_bit(`JL2_ERR_UPG_LOST), err);
+  for (int k = 0; k < 4; k++) begin
+    line_t l;
+    line_data_t d, x;
+    bit [2:0] st;
+    int t[2];
+    core_result_t r[2];
+    int loser, winner;
+    longint t0;
+    string what;
+    what = $sformatf("err_upg_lost %0d", k);
+    l = line_at(1800 + k, 120 + k);
+    load(0, addr_of(l), 1, x, st);
+    load(1, addr_of(l), 1, x, st);
+    wait_quiet();
+    check(mt_state(0, l) == `JL2_ST_S && mt_state(1, l) == `JL2_ST_S, $sformatf(
+          "%s: line not shared (%s, %s)", what, mt_state_str(0, l), mt_state_str(1, l)));
+    d = mem_read(l);
+
+    lost_grant_line = l;
+    lost_grant = 1;
+    t0 = cycle;
+    nb_simple(0, `JL2_OP_INVAL, addr_of(l), t[0]);
+    nb_simple(1, `JL2_OP_INVAL, addr_of(l), t[1]);
+    wait_ticket(t[0], r[0]);
+    wait_ticket(t[1], r[1]);
+    wait_quiet();
+    check(!lost_grant, $sformatf("%s: no Upgrade was served as a ReadUnique", what));
+    lost_grant = 0;
+    loser = (r[1].status == 3'(`JL2_RSP_ERROR)) ? 1 : 0;
+    winner = 1 - loser;
+    lost_seen[loser]++;
+    $display("%s: INVAL answered %0d by cache 0 and %0d by cache 1, cache %0d lost, %0d requests and %0d CompAcks from it",
+             what, r[0].status, r[1].status, loser, count_reqs(loser, l, t0), count_msgs(
+             loser, CH_CRSP, `JL2_MRSP_COMPACK, l, t0));
+
+    // The loser answers ERROR, sends its CompAck and keeps nothing
+    check_eq(r[loser].status, `JL2_RSP_ERROR, {what, ": INVAL of the cache that lost"});
+    check_eq(r[winner].status, `JL2_RSP_OKAY, {what, ": INVAL of the cache that won"});
+    check_eq(count_msgs(loser, CH_REQ, `JL2_REQ_UPG, l, t0), 1, {what, ": Upgrades of the loser"});
+    check_eq(count_reqs(loser, l, t0), 1, {what, ": requests of the loser"});
+    check_eq(count_msgs(loser, CH_CRSP, `JL2_MRSP_COMPACK, l, t0), 1, {what, ": CompAck"});
+    mt_expect_err(mt_bit(`JL2_ERR_UPG_LOST), `JL2_ERR_UPG_LOST, addr_of(l), 1'b1, what, loser);
+    mt_expect_err(0, 0, '0, 1'b0, {what, " winner"}, winner);
+    check(mt_state(0, l) == `JL2_ST_I && mt_state(1, l) == `JL2_ST_I, $sformatf(
+          "%s: final states %s and %s", what, mt_state_str(0, l), mt_state_str(1, l)));
+    check_line(mem_read(l), d, {what, " memory"});
+    apb_write(loser, `JL2_REG_ERR_STATUS, 32'h3F, err);
+    wait_cycles(2);
+    check(!irq[loser], {what, ": irq after W1C"});
+
+    // The line works again from a new miss
+    load_check(loser, l, d, {what, " load after"});
+    x = {rand_beat(), rand_beat()};
+    store_line(loser, l, x);
+    load_check(loser, l, x, {what, " store after"});
+  end
+  for (int c = 0; c < 2; c++) apb_write(c, `JL2_REG_IRQ_ENABLE, 32'h0, err);
+  expect_proto_err--;
+  $display("err_upg_lost: cache 0 lost %0d times, cache 1 %0d times", lost_seen[0],
+           lost_seen[1]);
+endtask
+`JL2_TEST(err_upg_lost)
+
+// ============================================================================
 // lr_hold_expire: CompAck held after an LR grant, then released at 64 cycles
 // ============================================================================
 longint mt_c0_fill_last;  // cycle of the second grant beat at cache 0's port
 longint mt_c0_compack;  // cycle of the last CompAck at cache 0's port
+longint mt_c0_upg_grant;  // cycle of the last UpgradeGrant at cache 0's port
 int     mt_c0_fill_beats;
 line_t  mt_c0_compack_line;
 
@@ -1218,12 +1480,47 @@ always @(posedge clk) begin
       mt_c0_fill_beats++;
       if (mt_c0_fill_beats % 2 == 0) mt_c0_fill_last = cycle;
     end
+    if (`JL2_MT_C0.s_rsp_valid && `JL2_MT_C0.s_rsp_op == `JL2_SRSP_UPGGRANT)
+      mt_c0_upg_grant = cycle;
     if (`JL2_MT_C0.m_rsp_valid && `JL2_MT_C0.m_rsp_op == `JL2_MRSP_COMPACK) begin
       mt_c0_compack = cycle;
       mt_c0_compack_line = line_t'(`JL2_MT_C0.m_rsp_line);
     end
   end
 end
+
+// An LR on an S line opens an Upgrade. Its CompAck must come 64 to 88 cycles
+// after the UpgradeGrant, and another cache's store must wait for it.
+task automatic mt_lr_on_shared(line_t l, bit other, string what);
+  int tl, t1;
+  core_result_t r, r1;
+  longint grant, ack;
+  int delta;
+  make_shared(0, l);
+  wait_quiet();
+  mt_c0_compack = 0;
+  mt_c0_upg_grant = 0;
+  nb_lr(0, addr_of(l) + 8, 1, tl);
+  wait_ticket(tl, r);
+  expect_ok(r.status, what);
+  if (other) nb_store(1, addr_of(l), rand_beat(), ALL_BYTES, t1);
+  grant = mt_c0_upg_grant;
+  check(grant != 0, $sformatf("%s: no UpgradeGrant seen", what));
+  while (mt_c0_compack == 0 && cycle - grant < 400) wait_cycles(1);
+  ack = mt_c0_compack;
+  delta = int'(ack - grant);
+  if (other) begin
+    wait_ticket(t1, r1);
+    check(r1.last_cycle > ack, $sformatf("%s: other cache's store done before the CompAck",
+                                         what));
+  end
+  $display("%s: CompAck %0d cycles after the UpgradeGrant", what, delta);
+  check(mt_c0_compack_line == l, $sformatf("%s: CompAck for another line", what));
+  check(delta >= `JL2_LR_HOLD_LIMIT && delta <= `JL2_LR_HOLD_LIMIT + 24, $sformatf(
+        "%s: CompAck %0d cycles after the UpgradeGrant, expected %0d to %0d", what, delta,
+        `JL2_LR_HOLD_LIMIT, `JL2_LR_HOLD_LIMIT + 24));
+  wait_quiet();
+endtask
 
 task automatic t_lr_hold_expire();
   int lo, hi;
@@ -1300,8 +1597,82 @@ task automatic t_lr_hold_expire();
   end
   $display("lr_hold_expire: held CompAck %0d to %0d cycles after the fill, released ones within %0d",
            lo, hi, plain_max);
+
+  // The same hold after the UpgradeGrant of an LR on an S line
+  for (int k = 0; k < 4; k++) begin
+    string what;
+    what = $sformatf("lr_hold_expire LR on S %0d", k);
+    mt_lr_on_shared(line_at(1450 + k, 110 + k), NCACHES > 1 && k % 2 == 1, what);
+  end
 endtask
 `JL2_TEST(lr_hold_expire)
+
+// An LR merged behind a store or load miss of its line is served by that
+// grant without a CompAck hold. A prompt SC must still succeed when no other
+// cache touches the line.
+task automatic t_lr_hold_merged();
+  int sc_done[2];
+  int longest;
+  cfg.home_random = 0;
+  cfg.home_latency = 40;
+  longest = 0;
+  for (int k = 0; k < 8; k++) begin
+    line_t l;
+    bit store, other;
+    int ts, tl, t1;
+    core_result_t r, r1;
+    bit [2:0] st;
+    longint fill;
+    int delta;
+    string what;
+    store = k % 2 == 0;
+    other = NCACHES > 1 && k >= 4;
+    what = $sformatf("lr_hold_merged LR behind a %s miss %0d%s", store ? "store" : "load", k,
+                     other ? ", other cache stores" : "");
+    l = line_at(1460 + k, 115 + k);
+    mt_c0_compack = 0;
+    mt_c0_fill_last = 0;
+    if (store) nb_store(0, addr_of(l, 1), rand_beat(), ALL_BYTES, ts);
+    else nb_load(0, addr_of(l), 1, ts);
+    nb_lr(0, addr_of(l) + 8, 1, tl);
+    wait_ticket(ts, r);
+    expect_ok(r.status, {what, " miss"});
+    wait_ticket(tl, r);
+    expect_ok(r.status, {what, " LR"});
+    fill = mt_c0_fill_last;
+    if (other) nb_store(1, addr_of(l), rand_beat(), ALL_BYTES, t1);
+    sc(0, addr_of(l) + 8, 1, 64'(mt_value(0)), st);
+    if (!other) expect_ok(st, {what, " SC"});
+    else
+      check(st == 3'(`JL2_RSP_OKAY) || st == 3'(`JL2_RSP_SC_FAIL), $sformatf(
+            "%s: SC answered %0d", what, st));
+    sc_done[st == 3'(`JL2_RSP_OKAY)]++;
+    while (mt_c0_compack == 0 && cycle - fill < 400) wait_cycles(1);
+    delta = int'(mt_c0_compack - fill);
+    if (delta > longest) longest = delta;
+    $display("%s: SC answered %0d, CompAck %0d cycles after the grant", what, st, delta);
+    check(mt_c0_compack != 0 && mt_c0_compack_line == l, $sformatf(
+          "%s: no CompAck for the line", what));
+    check(delta < `JL2_LR_HOLD_LIMIT, $sformatf("%s: CompAck held %0d cycles for a merged LR",
+                                                what, delta));
+    if (other) begin
+      wait_ticket(t1, r1);
+      expect_ok(r1.status, {what, " other cache's store"});
+    end
+
+    // Memory as the model once cache 0 gives the line up
+    wait_quiet();
+    inval(0, addr_of(l), st);
+    expect_ok(st, {what, " INVAL"});
+    mt_settle(l, what);
+    if (jl2_ref_pkg::jl2_ref_check_mem_line(longint'(l), mem_read(l), cycle) != 0)
+      tb_error($sformatf("%s: memory is not the last write", what));
+  end
+  $display("lr_hold_merged: %0d SCs succeeded, %0d failed, CompAck at most %0d cycles after the grant",
+           sc_done[1], sc_done[0], longest);
+  check(jl2_ref_pkg::jl2_ref_finish(cycle) == 0, "lr_hold_merged: reference model errors");
+endtask
+`JL2_TEST(lr_hold_merged)
 
 // ============================================================================
 // install_age: an install beats a continuous stream of snoop ops
@@ -1535,6 +1906,41 @@ task automatic t_ram_tiles();
   cfg.timeout_cycles = 4_000_000;
   $display("ram_tiles: %0d sets, %0d ways, %0d MSHRs: tag copy %0d rows, data bank %0d rows",
            SETS, WAYS, MSHRS, SETS, SETS / 2 * WAYS);
+
+  // Every fill buffer row: one load miss per MSHR, all open at once at a slow
+  // home, then the lines are dropped again so the sets start empty
+  begin
+    line_t fills[$];
+    bit [31:0] status;
+    bit err;
+    int busy;
+    bit [2:0] st;
+    cfg.home_latency = 400;
+    for (int i = 0; i < MSHRS; i++) begin
+      int t;
+      fills.push_back(line_at(WAYS + 1 + i / SETS, i % SETS));
+      nb_load(0, addr_of(fills[i], i % 2), 1, t);
+      open_q.push_back(t);
+    end
+    wait_cycles(100);
+    apb_read(0, `JL2_REG_STATUS, status, err);
+    busy = int'(status[7:2]);
+    foreach (fills[i]) begin
+      core_result_t r;
+      wait_ticket(open_q.pop_front(), r);
+      expect_ok(r.status, "ram_tiles fill");
+      check_line(r.data, mem_read(fills[i]), $sformatf("ram_tiles fill of line 0x%0h", fills[i]));
+    end
+    foreach (fills[i]) begin
+      inval(0, addr_of(fills[i]), st);
+      expect_ok(st, "ram_tiles INVAL after the fills");
+    end
+    wait_quiet();
+    cfg.home_latency = 20;
+    $display("ram_tiles: %0d load misses, STATUS.MSHRS_BUSY %0d of %0d", fills.size(), busy,
+             MSHRS);
+    check_eq(busy, MSHRS, "ram_tiles: MSHRs busy during the fills");
+  end
 
   // Both beats of every line, the second merging into the first one's miss
   for (int i = 0; i < lines; i++) begin
