@@ -677,52 +677,78 @@ register-file tiles. The data banks and, from 128 sets, the tag copies use
 128-deep tiles, the tag copies of 64 sets use 64-deep tiles, and the replay
 queue data and, at 32 MSHRs, the fill buffers use 32-deep tiles. The build
 sets64 (CAPACITY 65536, WAYS 16, MSHRS 32) holds 64-deep and 32-deep tiles,
-and ram_tiles uses its cache 0 only.
+and ram_tiles uses its cache 0 only. The replay queue data has 16 rows, so
+only the fill buffers at 32 MSHRs (builds sets64 and large) reach the upper
+half of a 32-deep tile. For this reason ram_tiles opens one load miss per
+MSHR at once before it writes the sets.
 
-================ ============================================== ========================
-Test             Shows                                          Build (seeds)
-================ ============================================== ========================
-maint_rand       CLEAN and INVAL mixed into loads, stores,      four (2), and in make
-                                                                regress four (1), four
-                                                                (3 to 6, 3000 ops)
-                 AMOs, LR/SC, PREFETCH_W and FENCE from four
-                 caches on few lines with backpressure on
-                 every link, each CLEAN and INVAL checked as
-                 described below
-maint_victim     CLEAN and INVAL of a dirty line in the victim  two (1)
-                 buffer wait for the entry to free
-maint_mshr       CLEAN and INVAL wait behind an open miss of    two (1)
-                 the line (load, store or AMO)
-maint_queued     CLEAN and INVAL of a line whose SnpInv is      two (1 2)
-                 queued regain it by ReadUnique after the apply
-maint_pinned     CLEAN and INVAL of a line pinned by an         one (1)
-                 earlier CLEAN whose data has no credit
-maint_cross      CLEAN and INVAL crossed by a SnpInv or a       two (1 2)
-                 SnpShared, forced by holding the Writeback
-                 at the home and at random delays
-err_ovf          CRD_OVF on each outbound link and IN_OVF on    one (1)
-                 s_snp in ERR_STATUS, ERR_INFO, ERR_ADDR and
-                 irq, a later error keeping the capture
-err_mshr_targets A grant in S to a ReadUnique or an Upgrade     one (1)
-                 answers every merged target ERROR, one
-                 CompAck, BAD_STATE captured
-lr_hold_expire   CompAck after an LR grant waits 64 cycles,     two (1)
-                 another cache's store waits for it, an SC or
-                 a plain miss releases it at once
-install_age      Installs win P0 against waiting snoop ops      one (1)
-                 while SnpShared streams and core responses
-                 stall, counted by jl2_arb_cnt_chk, the snoop
-                 bound held
-apb_first_cycle  APB read and write with the setup or the       one (1)
-                 access phase in the first cycle after reset
-ram_tiles        Every set and way written and read back as     one (1), and in
-                 hits, on 128-deep, 64-deep and 32-deep tiles   make regress sets64
-                                                                (1), large (1)
-================ ============================================== ========================
+================= ============================================== ========================
+Test              Shows                                          Build (seeds)
+================= ============================================== ========================
+maint_rand        CLEAN and INVAL mixed into loads, stores,      four (2), and in make
+                                                                 regress four (1), four
+                                                                 (3 to 6, 3000 ops)
+                  AMOs, LR/SC, PREFETCH_W and FENCE from four
+                  caches on few lines with backpressure on
+                  every link, each CLEAN and INVAL checked as
+                  described below
+maint_victim      CLEAN and INVAL of a dirty line in the victim  two (1)
+                  buffer wait for the entry to free
+maint_mshr        CLEAN and INVAL wait behind an open miss of    two (1)
+                  the line (load, store or AMO)
+maint_queued      CLEAN and INVAL of a line whose SnpInv is      two (1 2)
+                  queued regain it by ReadUnique after the apply
+maint_pinned      CLEAN and INVAL of a line pinned by an         one (1)
+                  earlier CLEAN whose data has no credit
+maint_cross       CLEAN and INVAL crossed by a SnpInv or a       two (1 2)
+                  SnpShared, forced by holding the Writeback
+                  at the home and at random delays. Memory
+                  holds the Writeback data after a SnpShared,
+                  and after a SnpInv only when the data left
+                  in state M. The other cache's INVAL then
+                  leaves memory as the reference model
+maint_pinned_miss A LOAD or STORE of cache 0 meets its own     two (1)
+                  CLEAN while the Writeback waits at the home
+                  and a SnpInv or SnpShared has crossed it. No
+                  request leaves before the Writeback data
+err_ovf           CRD_OVF on each outbound link and IN_OVF on    one (1)
+                  s_snp in ERR_STATUS, ERR_INFO, ERR_ADDR and
+                  irq, a later error keeping the capture
+err_mshr_targets  A grant in S to a ReadUnique or an Upgrade     one (1)
+                  answers every merged target ERROR, one
+                  CompAck, BAD_STATE captured
+err_upg_lost      Both sharers INVAL at once and the home        two (1)
+                  grants the loser's Upgrade without data. The
+                  loser answers ERROR, sends one CompAck and
+                  captures UPG_LOST, and the line then misses
+                  again
+lr_hold_expire    CompAck after an LR grant waits 64 cycles,     two (1)
+                  also after the UpgradeGrant of an LR on an S
+                  line, another cache's store waits for it, an
+                  SC or a plain miss releases it at once
+lr_hold_merged    An LR merged behind a store or load miss of    two (1)
+                  its line gets no CompAck hold, a prompt SC
+                  succeeds when no other cache stores, and
+                  memory ends as the reference model
+install_age       Installs win P0 against waiting snoop ops      one (1)
+                  while SnpShared streams and core responses
+                  stall, counted by jl2_arb_cnt_chk, the snoop
+                  bound held
+apb_first_cycle   APB read and write with the setup or the       one (1)
+                  access phase in the first cycle after reset
+ram_tiles         Every set and way written and read back as     one (1), sets64 (1),
+                  hits, and one load miss per MSHR with all      and in make regress
+                  MSHRs busy, on 128-deep, 64-deep and 32-deep   large (1)
+                  tiles
+================= ============================================== ========================
 
 The test err_mshr_targets fails today, because the merged targets of an MSHR
 in error start a new miss and answer OKAY. It is listed in
-``dv/tests/known_failures.txt``. In install_age the snoop stream reaches
+``dv/tests/known_failures.txt``. The home model
+sends the grant in S of err_mshr_targets and the UpgradeGrant of
+err_upg_lost once on request of the test (``bad_grant`` and ``lost_grant``
+in ``dv/tb/jl2_tb_pkg.sv``), and leaves its directory without a holder
+after the refused UpgradeGrant. In install_age the snoop stream reaches
 about 0.6 snoop ops per cycle, because eight snoop credits cover the round
 trip of a snoop, so the installs are also held back by core response
 backpressure until they age.
@@ -736,8 +762,12 @@ until the check. Other requests can change the line legally in that window,
 so operations on busy lines are counted as skipped. One operation in ten is
 made quiet on purpose: its worker claims the line, waits until no request
 on it is open, optionally stores or loads it from its own or another cache,
-and issues the operation while the other workers keep off the line. A
-quiet operation must leave the line as listed below, and the home memory
+and issues the operation while the other workers keep off the line. An
+operation that finds its line gone sends ReadUnique or Upgrade first, and an
+eviction of the line by the same cache can reach the home before that
+request, so only the Writebacks and EvictCleans after the operation's last
+ReadUnique or Upgrade are counted as its own. A quiet operation must leave
+the line as listed below, and the home memory
 must hold, per word, a write that no other write is known to follow in the
 reference model. A CLEAN on a claimed line is then loaded again, which must
 hit and return the memory value.
@@ -1022,10 +1052,9 @@ error paths              (``jl2_mshr_entry``, ``jl2_mshr``) and victim
                          buffer data timing against a late WbAck need the
                          error injection tests of the later lists.
 Inbound error types      IN_OVF and BAD_STATE are injected by err_ovf and
-(``jl2_fabric_if``)      err_mshr_targets of ``dv/tests/maint.list``. No
-                         test injects UPG_LOST. A new test that sends an
-                         UpgradeGrant for a line already taken by a SnpInv
-                         would reach it.
+(``jl2_fabric_if``)      err_mshr_targets of ``dv/tests/maint.list``.
+                         UPG_LOST is injected by err_upg_lost, which was
+                         added after this run.
 Invalidation queue       The fence mark path needs a queued entry on a
 marking                  multi-cache build (fence_mp on two).
 ======================== ===================================================
