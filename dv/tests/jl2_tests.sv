@@ -367,6 +367,8 @@ module jl2_tests #(
   `include "tests_model.svh"
   `include "tests_param.svh"
   `include "tests_maint.svh"
+  `include "tests_reset.svh"
+  `include "tests_hit.svh"
 
   // ==========================================================================
   // Main
