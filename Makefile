@@ -118,3 +118,4 @@ include dv/regress.mk
 include dv/formal/formal.mk
 include syn/syn.mk
 include dv/coverage.mk
+include dv/formal/eqy/eqy.mk
