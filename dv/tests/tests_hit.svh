@@ -1,5 +1,5 @@
 // ============================================================================
-// tests_hit.svh : load hits beside busy misses of other lines
+// tests_hit.svh : hits and merged requests around misses
 // ============================================================================
 
 localparam int HIT_LIMIT = 5;
@@ -109,3 +109,69 @@ task automatic t_hit_beside_miss();
 endtask
 
 `JL2_TEST(hit_beside_miss)
+
+// ============================================================================
+// compack_targets
+// ============================================================================
+// Stores and loads accepted while a load miss waits for its grant must be
+// performed before the CompAck. The probe is queued at the home during the
+// miss and starts as soon as the CompAck closes the transaction, so its
+// snoop data must already hold every store.
+task automatic t_compack_targets();
+  for (int round = 0; round < 4; round++) begin
+    line_t line;
+    line_data_t expected;
+    int primary, waiting[$];
+    int probe_ticket;
+    longint t0, compack;
+    hcmd_result_t p;
+    core_result_t r;
+
+    line = line_at(750 + round, 90 + round);
+    expected = mem_read(line);
+    t0 = cycle;
+    nb_load(0, addr_of(line, 0), 1'b0, primary);
+    while (count_msgs(0, CH_REQ, `JL2_REQ_RS, line, t0) == 0) wait_cycles(1);
+
+    // Requests waiting on the miss, each store on its own words
+    for (int k = 0; k < 6; k++) begin
+      int t;
+      beat_t data;
+      bit [31:0] strb;
+      bit beat;
+      data = rand_beat();
+      strb = 32'hF << (4 * ((k + round) % 8));
+      beat = k % 2;
+      nb_store(0, addr_of(line, beat), data, strb, t);
+      waiting.push_back(t);
+      expected =
+          put_beat(expected, beat, merge(beat_of(expected, addr_of(line, beat)), data, strb));
+      if (k % 3 == 2) begin
+        nb_load(0, addr_of(line, k % 2), 1'b1, t);
+        waiting.push_back(t);
+      end
+    end
+    nb_probe(0, `JL2_SNP_SHARED, line, probe_ticket);
+
+    wait_ticket(primary, r);
+    expect_ok(r.status, "primary load");
+    foreach (waiting[i]) begin
+      wait_ticket(waiting[i], r);
+      expect_ok(r.status, "request waiting on the miss");
+    end
+    home_wait(probe_ticket, p);
+    compack = 0;
+    foreach (fab_log[i])
+    if (fab_log[i].cyc >= t0 && fab_log[i].cache == 0 && fab_log[i].chan == CH_CRSP &&
+        fab_log[i].op == int'(`JL2_MRSP_COMPACK) && fab_log[i].line == line && compack == 0)
+      compack = fab_log[i].cyc;
+    $display("compack_targets round %0d: %0d waiting requests, CompAck at %0d, snoop answered %0d",
+             round, waiting.size(), compack, p.rsp_cycle);
+    check(compack != 0 && p.rsp_cycle > compack, "probe answered before the CompAck");
+    check_eq(p.state, `JL2_ST_O, "SnpShared after the stores, final state");
+    check(p.data && p.dirty, "SnpShared after the stores gave no dirty data");
+    check_line(p.snoop_data, expected, "snoop data after the CompAck");
+  end
+endtask
+
+`JL2_TEST(compack_targets)
