@@ -48,14 +48,14 @@ reader() {
 
 # Name the unit gets below jl2_top with these parameters
 derived() {
-  local unit=$1 params=$2 f
+  local unit=$1 params=$2 script=$3 f
   {
     for f in $sources; do echo "read_verilog -I $PWD/rtl/include $PWD/$f"; done
     for f in $macros; do echo "read_verilog -lib $PWD/$f"; done
     echo "hierarchy -top jl2_top $params"
     echo "ls"
-  } > "$out/derived.ys"
-  yosys -s "$out/derived.ys" 2> /dev/null |
+  } > "$script"
+  yosys -s "$script" 2> /dev/null |
     awk -v u="$unit" '{n = split($1, part, "\\"); for (i = 1; i <= n; i++) if (part[i] == u) print $1}' | head -1
 }
 
@@ -97,7 +97,7 @@ for id in "${rows[@]}"; do
   proved=0
   for build in $builds; do
     params=$(chparams "$build")
-    name=$(derived "$unit" "$params")
+    name=$(derived "$unit" "$params" "$work/$build.names.ys")
     if [ -z "$name" ]; then
       echo "mutant $id: $unit not found below jl2_top in build $build"
       continue
