@@ -10,7 +10,8 @@
 # not be applied or built, or when a row has no recorded result. Rows
 # recorded as survived are reported and do not fail the run, because each
 # stands in the known-issues list of the README. Rows recorded as gone lost
-# their line in a later change of the design and are not run.
+# their line in a later change of the design, and rows recorded as
+# equivalent are proved by make eqy, so neither is run.
 set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
@@ -19,7 +20,7 @@ jobs=${MUTANT_JOBS:-$(nproc)}
 mkdir -p "$out"
 ids=("$@")
 # Rows whose line is gone from the design stay in the table as history
-[ ${#ids[@]} -eq 0 ] && mapfile -t ids < <(awk -F'\t' 'NR > 1 && $7 != "gone" {print $1}' "$table")
+[ ${#ids[@]} -eq 0 ] && mapfile -t ids < <(awk -F'\t' 'NR > 1 && $7 != "gone" && $7 != "equivalent" {print $1}' "$table")
 
 # Mutant copies are built without C++ optimization, which halves the build
 # time and costs a few seconds of simulation.
