@@ -759,6 +759,33 @@ checked against the reference model with every cache holding it in I.
 
 Tests of each cover point are not yet written.
 
+The tests below reset the cache while its queues are in use and check the
+timing and order of requests around a miss. They are in
+``dv/tests/tests_reset.svh`` and ``dv/tests/tests_hit.svh`` and run on the
+build one with the seeds of ``dv/tests/reset.list``.
+
+================ ============================================== ========================
+Test             Shows                                          Build (seeds)
+================ ============================================== ========================
+reset_busy       Reset of 1 to 6 cycles while MSHRs, victim     one (1 2)
+                 slots, CLEAN pins, parked requests and
+                 response slots are in use. Requests queued
+                 during reset are taken from the first ready
+                 cycle, each line sends one request after
+                 reset, a CLEAN sends one Writeback with
+                 retain, and STATUS reads idle once quiet
+reset_status     After such a reset every STATUS count reads 0  one (1)
+                 during the walk, and READY and IDLE are set
+                 when it ends
+hit_beside_miss  Load hits within 5 cycles of acceptance during one (1)
+                 an LR CompAck hold and a CLEAN waiting for
+                 WbAck, and within 14 cycles while a miss
+                 drains eight targets
+compack_targets  Stores and loads accepted during a miss are    one (1 2)
+                 performed before its CompAck, so a snoop held
+                 at the home until the CompAck finds every store
+================ ============================================== ========================
+
 8.1 Message passing and loaded queues
 -------------------------------------
 
@@ -910,6 +937,10 @@ Target             Runs
 ``make regress``   Builds the configurations named in ``dv/tests/*_long.list``
                    and runs their seeds, three at a time (REGRESS_JOBS),
                    outside CI. The results go to ``build/regress``
+``make eqy``       Applies each mutant row of ``dv/formal/eqy/rows.list`` to
+                   a copy of the RTL and proves its unit equivalent to the
+                   unit of the sources with eqy, at the parameters of every
+                   shipped build, outside CI. Fails unless every proof passes
 ================== ============================================================
 
 The random tests of several caches run in both places, as listed below
@@ -1131,15 +1162,38 @@ the wall-clock limit. Rows 3 and 14 lost their lines when the victim-buffer
 pick moved into ``jl2_rr_pick`` and the P2 victim validity moved to the
 PLRU, so they keep the result "gone" and are not run.
 
-The last run of ``make mutants`` gave the results below.
+A survivor that no test from the specification can catch is given to
+``make eqy`` (``dv/formal/eqy/``), listed in ``dv/formal/eqy/rows.list``
+with the unit that holds its line. The target applies the row to a copy of
+``rtl/``, elaborates ``jl2_top`` with the parameters of each shipped build
+(default, small, large, layout and formal) and proves with eqy that the
+unit below it equals the same unit of the sources, with the RAM macros as
+black boxes. A row counts as equivalent only when eqy ends with PASS in all
+five builds. Rows recorded as "equivalent" are not run by ``make mutants``.
 
-========= ===== ===================================================================
-Result    Rows  Row numbers
-========= ===== ===================================================================
-Killed    36    1, 2, 4, 5, 6, 7, 8, 9, 11, 12, 13, 16, 17, 18, 20, 22, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 45, 46, 50, 51, 52, 53, 54, 55
-Survived  14    10, 15, 19, 21, 23, 24, 25, 26, 29, 31, 39, 40, 44, 47
-Gone      2     3, 14
-========= ===== ===================================================================
+The results below come from the last run of ``make mutants``, except rows
+19, 21, 23, 24 and 26, which were run afterwards on their own with
+``dv/mutants/run.sh`` against the tests now in their rows, or proved by
+``make eqy``.
+
+========== ===== ===================================================================
+Result     Rows  Row numbers
+========== ===== ===================================================================
+Killed     36    1, 2, 4, 5, 6, 7, 8, 9, 11, 12, 13, 16, 17, 18, 20, 22, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 45, 46, 50, 51, 52, 53, 54, 55
+Equivalent 2     24, 26
+Survived   12    10, 15, 19, 21, 23, 25, 29, 31, 39, 40, 44, 47
+Gone       2     3, 14
+========== ===== ===================================================================
+
+The rows proved equivalent by ``make eqy`` are listed below. Each keeps the
+test it was last run against, which it survives.
+
+====== =============== ==================================================
+Row    Unit            Change
+====== =============== ==================================================
+24     jl2_core_if     Reset value of a response-slot flag
+26     jl2_plru        Direction of the PLRU reset walk
+====== =============== ==================================================
 
 The survivors are explained below. None has a test or an equivalence proof
 yet, so each stands in the known issues of the README.
@@ -1151,14 +1205,24 @@ Row    Reason it survives
 , 25   unchanged design, so it cannot judge these rows until that fault is
        fixed. Row 41 is killed by the same test for the same reason, so its
        kill shows nothing either.
-19, 23 Reset values of a replay flag, a CLEAN pin and a response slot count.
-, 24   Each register is rewritten before its first use after reset in every
-       test, so these may be equivalent. Not proved.
-21     The MSHR drain flag is ORed over all entries, so requests wait for an
-       unrelated drain. Only the timing changes, and no test measures it.
-26     The reset walk of the PLRU bits runs downward and stops after two
-       sets. The other sets keep their power-up bits, which still form a
-       valid tree, and the replacement order after reset is not specified.
+19     Reset value of a replay-queue flag. It survives ``reset_busy``,
+       ``reset_status``, ``reset_mid`` and ``reset_first``. Its eqy proof
+       has not yet been run in all five builds.
+21     The MSHR drain flag is ORed over all entries. It survives
+       ``hit_beside_miss`` (hits beside an LR hold, a pending CLEAN and a
+       drain, with the same latencies as the unchanged design) and
+       ``compack_targets``, and on seed 1 it also passes 31 other tests of
+       the build one and 22 of the build two, among them ``rand_2c``,
+       ``sys_store_merge_rs`` and ``sys_three_targets``. It fails only
+       ``rand_2c +IQ_LOAD``, which is a listed known failure for the same
+       reason (the queue is not filled). eqy cannot prove it at the unit,
+       because ``lk_drain`` is an output of ``jl2_mshr``.
+23     Reset value of the CLEAN flag of each MSHR. It survives
+       ``reset_busy``, ``reset_status``, ``compack_targets``, ``reset_mid``
+       and ``reset_first``. eqy finds the unit different only at its
+       ``lookup_clean`` output, which is read together with an MSHR line
+       match. Whether every MSHR that can match has been allocated since
+       reset is a property of the whole design, which eqy does not prove.
 29     The invalidation queue ages downward, so entries are promoted almost
        at once. Only the time an entry stays queued changes. The loaded-queue
        mode of the random test is meant to catch it but does not fill the
