@@ -102,7 +102,7 @@ module jl2_snoop_cov (
 
 endmodule
 
-bind jl2_snoop jl2_snoop_cov u_snoop_cov (
+bind jl2_snoop_lookup jl2_snoop_cov u_snoop_cov (
     .clk       (clk),
     .rst_n     (rst_n),
     .lookup    (l1_valid_reg),
