@@ -43,20 +43,34 @@ run_one() {
 export -f run_one
 echo "$jobs" | xargs -P "$jobs_max" -L 1 bash -c 'run_one "$@"' run_one "$out" "$build"
 
-# Runs without a data file make the figures meaningless
+# Runs without a data file make the figures meaningless. A listed known
+# failure that stops on an assertion writes no data, so it is named and
+# left out of the figures instead.
+known=dv/tests/known_failures.txt
+is_known() {
+  [ -f "$known" ] && sed -e 's/#.*//' "$known" | awk '{print $1}' |
+    grep -qx -e "$2" -e "$1/$2" -e "$1/$2/$3"
+}
 runs=0
 passed=0
 missing=0
+skipped=0
 while read -r cfg name seed args; do
   [ -z "$cfg" ] && continue
   runs=$((runs + 1))
-  [ "$(cat "$out/$cfg.$name.$seed.result" 2>/dev/null)" = PASS ] && passed=$((passed + 1))
+  result=$(cat "$out/$cfg.$name.$seed.result" 2>/dev/null)
+  [ "$result" = PASS ] && passed=$((passed + 1))
   if [ ! -s "$out/dat/$cfg.$name.$seed.dat" ]; then
-    echo "no coverage data: $cfg $name seed $seed ($out/$cfg.$name.$seed.log)"
-    missing=$((missing + 1))
+    if [ "$result" = FAIL ] && is_known "$cfg" "$name" "$seed"; then
+      echo "no coverage data, known failure: $cfg $name seed $seed"
+      skipped=$((skipped + 1))
+    else
+      echo "no coverage data: $cfg $name seed $seed ($out/$cfg.$name.$seed.log)"
+      missing=$((missing + 1))
+    fi
   fi
 done <<< "$jobs"
-echo "runs: $runs, passed: $passed, without data: $missing"
+echo "runs: $runs, passed: $passed, known failures without data: $skipped, other runs without data: $missing"
 if [ "$runs" -eq 0 ] || [ "$missing" -gt 0 ]; then
   echo "coverage: FAILED, runs missing"
   exit 1
