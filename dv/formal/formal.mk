@@ -5,7 +5,7 @@ FORMAL_DIR    := dv/formal
 FORMAL_BUILD  := $(BUILD)/formal
 SBY           ?= sby
 # Jobs run one after another, and an induction job uses two solver processes.
-FORMAL_TASKS  := reach home_bmc own_ind own_pdr dirty_ind dirty_pdr \
+FORMAL_TASKS  := reach home_bmc inv_bmc own_ind own_pdr dirty_ind dirty_pdr \
                  queued_ind queued_pdr retire_ind retire_pdr
 
 .PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_TASKS))
@@ -13,7 +13,7 @@ FORMAL_TASKS  := reach home_bmc own_ind own_pdr dirty_ind dirty_pdr \
 # The harness is read once, with every check, and each job keeps its own.
 FORMAL_SRCS := dv/checkers/jl2_retire_chk.sv $(FORMAL_DIR)/jl2_fv_home.sv \
                $(FORMAL_DIR)/jl2_fv_core.sv $(FORMAL_DIR)/jl2_fv_top.sv
-FORMAL_DEFS := -D FV_OWN -D FV_DIRTY -D FV_QUEUED -D FV_RETIRE -D FV_HOME -D FV_COVER -D FORMAL
+FORMAL_DEFS := -D FV_OWN -D FV_DIRTY -D FV_QUEUED -D FV_RETIRE -D FV_HOME -D FV_INV -D FV_COVER -D FORMAL
 
 $(FORMAL_BUILD)/jl2_fv.il: $(FORMAL_SRCS) $(wildcard rtl/*.v rtl/ram/*.v rtl/ram/sim/*.v rtl/include/*.vh)
 	@mkdir -p $(FORMAL_BUILD)

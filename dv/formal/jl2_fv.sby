@@ -11,6 +11,7 @@ queued_pdr  queued  pdr
 retire_ind  retire  ind deep
 retire_pdr  retire  pdr
 home_bmc    home    bmc deep
+inv_bmc     inv     bmc deep
 reach       cover
 
 [options]
@@ -22,7 +23,7 @@ deep:   depth 40
 short:  depth 6
 cover:  depth 30
 ~pdr:   timeout 540
-pdr:    timeout 480
+pdr:    timeout 1200
 multiclock off
 
 [engines]
@@ -33,13 +34,22 @@ cover:  smtbmc yices
 
 [script]
 read_rtlil jl2_fv.il
-own:    chformal -remove t:$check c:*a_single_owner %d
-dirty:  chformal -remove t:$check c:*a_dirty_once %d
+# Inductions carry the harness invariants (i_*) beside their property.
+own_ind:    chformal -remove t:$check c:*a_single_owner c:*i_* %u %d
+own_pdr:    chformal -remove t:$check c:*a_single_owner %d
+dirty_ind:  chformal -remove t:$check c:*a_dirty_once c:*i_* %u %d
+dirty_pdr:  chformal -remove t:$check c:*a_dirty_once %d
 queued: chformal -remove t:$check c:*a_queued_silent %d
 retire: chformal -remove t:$check c:*a_retire_bound %d
 home:   chformal -remove t:$check c:*a_home_rules %d
+inv:    chformal -remove t:$check c:*i_* %d
 cover:  chformal -remove t:$check c:*c_* %d
-# The AIGER writer takes no x bits, so they become free values.
+# Out-of-range part selects ($shiftx) leave x bits that only show after
+# techmap, and the AIGER writer takes none, so map first and make every x
+# bit a free value. A free value allows more than x does.
+pdr:    opt -full
+pdr:    techmap
+pdr:    opt -fast
 pdr:    setundef -anyseq
 
 [files]

@@ -92,6 +92,12 @@ module jl2_fv_sim;
         failures++;
         $display("cycle %0d: message for a queued line", cycle);
       end
+      if (!u_top.invariants) begin
+        failures++;
+        $display("cycle %0d: invariant broken (directory %b, copies %b, dirty %b, stale %b)",
+                 cycle, u_top.inv_directory, u_top.inv_copy_listed, u_top.inv_dirty_listed,
+                 u_top.inv_stale_held);
+      end
       if (u_top.home_error || |u_top.line_stray) begin
         failures++;
         $display("cycle %0d: home rule broken", cycle);

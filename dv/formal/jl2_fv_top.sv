@@ -490,6 +490,40 @@ module jl2_fv_top (
   wire queued_silent = !(|queued_message);
 
   // ==========================================================================
+  // Invariants for the inductions
+  // ==========================================================================
+  // The home directory (I, S, owner) bounds what each cache may hold: at most
+  // one listed owner, an owner copy only where the home lists the cache as
+  // owner, an S copy only where it is listed, an E or M copy only where the
+  // other cache is not listed, and dirty data (tags or victim entry) only at
+  // the listed owner. Memory is stale only while a dirty copy exists or the
+  // home still serves the line.
+  localparam logic [1:0] DIR_I = 2'd0;
+  localparam logic [1:0] DIR_OWN = 2'd2;
+
+  logic [1:0] inv_directory;
+  logic [1:0][1:0] inv_copy_listed;
+  logic [1:0][1:0] inv_dirty_listed;
+  logic [1:0] inv_stale_held;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      inv_directory[l] = !(dir_state[l][0] == DIR_OWN && dir_state[l][1] == DIR_OWN) &&
+          dir_state[l][0] != 2'd3 && dir_state[l][1] != 2'd3;
+      for (int c = 0; c < 2; c++) begin
+        inv_copy_listed[c][l] = (!own[c][l] || dir_state[l][c] == DIR_OWN) &&
+            (!shared[c][l] || dir_state[l][c] != DIR_I) &&
+            (!excl[c][l] || dir_state[l][1-c] == DIR_I);
+        inv_dirty_listed[c][l] = !dirty_held[c][l] || dir_state[l][c] == DIR_OWN;
+      end
+      inv_stale_held[l] = !stale_reg[l] || dirty_held[0][l] || dirty_held[1][l] ||
+          line_active[l];
+    end
+  end
+
+  wire invariants = &inv_directory && &inv_copy_listed && &inv_dirty_listed && &inv_stale_held;
+
+  // ==========================================================================
   // Checks
   // ==========================================================================
   always_ff @(posedge clk) begin
@@ -506,6 +540,12 @@ module jl2_fv_top (
 `endif
 `ifdef FV_QUEUED
       a_queued_silent : assert (queued_silent);
+`endif
+`ifdef FV_INV
+      i_directory : assert (&inv_directory);
+      i_copy_listed : assert (&inv_copy_listed);
+      i_dirty_listed : assert (&inv_dirty_listed);
+      i_stale_held : assert (&inv_stale_held);
 `endif
 `ifdef FV_COVER
       c_ready : cover (core_req_ready[0]);

@@ -77,6 +77,11 @@ s=$(status_of "$build/home_bmc")
 printf "%-32s %s\n" "harness home rules" \
   "$( [ "$s" = PASS ] || [ "$s" = TIMEOUT ] && echo "bounded to depth $(base_depth "$build/home_bmc") ($s)" || echo "$s")"
 
+s=$(status_of "$build/inv_bmc")
+[ "$s" = PASS ] || [ "$s" = TIMEOUT ] || unproved=1
+printf "%-32s %s\n" "harness invariants" \
+  "$( [ "$s" = PASS ] || [ "$s" = TIMEOUT ] && echo "bounded to depth $(base_depth "$build/inv_bmc") ($s)" || echo "$s")"
+
 if [ $unproved -ne 0 ]; then
   echo "formal: not every property is proved"
   exit 1
