@@ -76,7 +76,8 @@ module jl2_fv_home #(
     output logic [1:0]           line_active,
     output logic [1:0]           memory_write,
     output logic [1:0]           stray_write,
-    output logic                 home_error
+    output logic                 home_error,
+    output logic                 queues_bounded
 );
 
   // ==========================================================================
@@ -670,6 +671,20 @@ module jl2_fv_home #(
         end
       end
     end
+  end
+
+  // Queue and credit bounds, for the inductions
+  always_comb begin
+    queues_bounded = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      if (reqq_count_reg[c] + req_lent_reg[c] > QUEUE_DEPTH ||
+          rspq_count_reg[c] + rsp_lent_reg[c] > QUEUE_DEPTH ||
+          datq_count_reg[c] + dat_lent_reg[c] > QUEUE_DEPTH ||
+          snp_credit_reg[c] > SNP_CREDITS || hrsp_credit_reg[c] > `JL2_SRSP_DEPTH ||
+          hdat_credit_reg[c] > DAT_CREDITS)
+        queues_bounded = 1'b0;
+    end
+    for (int l = 0; l < 2; l++) if (phase_reg[l] > PH_WBDATA) queues_bounded = 1'b0;
   end
 
   assign dir_state    = dir_reg;

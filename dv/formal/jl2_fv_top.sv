@@ -234,6 +234,7 @@ module jl2_fv_top (
   logic [1:0][1:0][1:0] dir_state;
   logic [1:0] line_active, memory_write, stray_write;
   logic home_error;
+  logic home_bounded;
 
   for (genvar c = 0; c < 2; c++) begin : g_map
     assign req_idx[c] = m_req_line[c] == line_b;
@@ -304,7 +305,8 @@ module jl2_fv_top (
       .line_active (line_active),
       .memory_write(memory_write),
       .stray_write (stray_write),
-      .home_error  (home_error)
+      .home_error  (home_error),
+      .queues_bounded(home_bounded)
   );
 
   // ==========================================================================
@@ -492,12 +494,8 @@ module jl2_fv_top (
   // ==========================================================================
   // Invariants for the inductions
   // ==========================================================================
-  // The home directory (I, S, owner) bounds what each cache may hold: at most
-  // one listed owner, an owner copy only where the home lists the cache as
-  // owner, an S copy only where it is listed, an E or M copy only where the
-  // other cache is not listed, and dirty data (tags or victim entry) only at
-  // the listed owner. Memory is stale only while a dirty copy exists or the
-  // home still serves the line.
+  // The home directory bounds what each cache may hold, and memory is stale
+  // only while a dirty copy exists or the home still serves the line.
   localparam logic [1:0] DIR_I = 2'd0;
   localparam logic [1:0] DIR_OWN = 2'd2;
 
@@ -521,7 +519,8 @@ module jl2_fv_top (
     end
   end
 
-  wire invariants = &inv_directory && &inv_copy_listed && &inv_dirty_listed && &inv_stale_held;
+  wire invariants = home_bounded && &inv_directory && &inv_copy_listed && &inv_dirty_listed &&
+      &inv_stale_held;
 
   // ==========================================================================
   // Checks
@@ -542,6 +541,7 @@ module jl2_fv_top (
       a_queued_silent : assert (queued_silent);
 `endif
 `ifdef FV_INV
+      i_home_bounded : assert (home_bounded);
       i_directory : assert (&inv_directory);
       i_copy_listed : assert (&inv_copy_listed);
       i_dirty_listed : assert (&inv_dirty_listed);
