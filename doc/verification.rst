@@ -365,53 +365,106 @@ Retire bound     A copy of jl2_retire_chk with the bound set to 3       3 of 3
                                                                         seeds
 ================ ====================================================== =========
 
-``make formal`` reads the harness once with Yosys, then runs the jobs of
-``dv/formal/jl2_fv.sby`` one after another, each limited to 540 s (pdr jobs
-to 480 s), and prints one result line per property. A property is proved by
-k-induction (smtbmc with yices) or by abc pdr. A bounded result means that
-no failure exists within that many cycles after reset, which is not a
-proof. The results below were recorded on an 8-core host with a load
-average near 40. The induction jobs of single ownership, dirty data and the
-retire bound were limited to 480 s, elaboration included.
+The inductions of single ownership and dirty data also carry the harness
+invariants listed below. They relate the directory of the harness home to
+the line state of each cache (the state used by single ownership) and to the
+helper register of dirty data. Each is an immediate assertion in
+``jl2_fv_top.sv``, checked on its own by the BMC job ``inv_bmc`` and in
+every cycle of the random run of the harness.
 
-================ ============================ ====================== =====================
-Property         k-induction                  abc pdr                Result
-================ ============================ ====================== =====================
-Single ownership Base case passed to depth    Did not run, the AIGER Bounded to depth 20
-                 20, induction undecided at   export stopped on x
-                 length 11 when time ran out  bits
-Dirty data once  Base case passed to depth    Did not run, same      Bounded to depth 23
-                 23, induction undecided at   export error
-                 length 11
-Queued silence   Proved, depth 6 (the         Not needed             Proved
-                 induction holds at length 3)
-Retire bound     Base case passed to depth    Not run                Bounded to depth 28
-                 28, induction undecided at
+================ ==========================================================
+Invariant        Statement
+================ ==========================================================
+i_home_bounded   Every queue of the harness home holds no more than its
+                 depth together with the credits it has lent, the home holds
+                 no more credits than each link has, and each line is in a
+                 defined phase
+i_directory      Per line, at most one cache is listed as owner
+i_copy_listed    A cache holds an E, O or M copy only while the home lists
+                 it as owner, an S copy only while the home lists it, and an
+                 E or M copy only while the other cache is not listed
+i_dirty_listed   A cache holds dirty data, in its tags or a victim entry,
+                 only while the home lists it as owner
+i_stale_held     Memory is stale only while a cache holds dirty data or the
+                 home still serves the line (a transaction or a queued
+                 message)
+================ ==========================================================
+
+``make formal`` reads the harness once with Yosys, then runs the jobs of
+``dv/formal/jl2_fv.sby`` one after another and prints one result line per
+property and harness check (``dv/formal/results.sh``). Induction, BMC and
+cover jobs are limited to 540 s and pdr jobs to 1,200 s. A property is
+proved by k-induction (smtbmc with yices, depth 40) or by abc pdr. A bounded
+result means that no failure exists within that many cycles after reset,
+which is not a proof.
+
+The AIGER export of the pdr jobs used to stop on x bits. They come from the
+30 ``$shiftx`` cells that Yosys builds for variable part selects that can
+point past their vector (in ``jl2_mshr.v``, ``jl2_req_lookup.v`` and
+``jl2_amo_alu.v``, as named by the source attributes of the cells). The x
+bits appear only when those cells are mapped to gates, which sby does after
+the job script, so the ``setundef -anyseq`` of the script found none.
+Mapping every other cell type leaves no x bit. The pdr jobs now map the
+design to gates within the script (``opt -full``, ``techmap``, ``opt
+-fast``) and then run ``setundef -anyseq``, so each of those bits becomes a
+free value in every cycle. A free value allows every behaviour that an x
+allows, so a pdr pass would hold for the RTL, while a pdr failure trace
+would have to be checked against the RTL. The induction jobs are read
+without this step.
+
+The results below were measured on the 8-core host at load averages of 15
+to 25, with the jobs run one at a time as ``make formal`` runs them, and
+printed by ``dv/formal/results.sh``. The cover job and the home-rule job were
+not rerun for these figures.
+
+================ ============================= ====================== =====================
+Property         k-induction                   abc pdr                Result
+================ ============================= ====================== =====================
+Single ownership Base case passed to depth     Ran, no result after   Bounded to depth 23
+                 23, induction undecided at    1,200 s (frame 11)
+                 length 11 when time ran out
+Dirty data once  Base case passed to depth     DIRTY_PDR              Bounded to depth 23
+                 23, induction undecided at
                  length 12
-================ ============================ ====================== =====================
+Queued silence   QUEUED_IND                    Not needed             QUEUED_RESULT
+Retire bound     Base case passed to depth     RETIRE_PDR             Bounded to depth 32
+                 32, induction undecided at
+                 length 13
+================ ============================= ====================== =====================
+
+The inductions of single ownership and dirty data ran with the invariants
+i_directory to i_stale_held. The invariant i_home_bounded was added after
+them. The harness invariants passed ``inv_bmc`` to depth INV_DEPTH, when its
+time ran out.
 
 The first grant reaches a cache about 12 cycles after reset, so a depth of
-20 to 28 covers one or two transactions per line with their snoops. The
+23 to 32 covers one or two transactions per line with their snoops. The
 retire bound counts 133 cycles, so no violation of it can appear within
-that depth, and its bounded result checks nothing beyond the counter.
-Single ownership and dirty data need invariants over the MSHR, victim,
-snoop queue and pipeline state to become inductive, and those were not
-written. The second attempt with abc pdr did not start, because the AIGER
-export found x bits that ``setundef -anyseq`` in the job script did not
-remove, so the induction above is the only attempt that ran. The pdr jobs of dirty
-data and the retire bound were not started in the recorded run, so the
-results script lists those two properties as missing. The harness check of
-the home rules ran without a failure to depth 21, when its time ran out.
+that depth, and its bounded result checks nothing beyond the counter. To
+see why the inductions do not close, single ownership was also run with
+the invariants at depth 2, where the induction fails within a minute. The
+first counterexample started from a home with three requests in a queue of
+two, which i_home_bounded now excludes. The second starts from a state that
+no run reaches: cache 0 holds line B in M and the home lists it as owner
+with nothing queued for the line, and in the next cycle the line leaves the
+tags with no victim entry and no message for it. Ruling that
+out needs invariants over the request pipeline stages that evict or
+invalidate a line, and the harness names none of them, so the two
+inductions stay undecided. The retire bound would need invariants that
+relate the wait counter to the MSHR phases and to everything an MSHR waits
+for, and none were written.
 
-The cover job reached an accepted core request (step 6), a core response
-(step 8), a fabric request (step 10) and a grant beat (step 13) before its
-540 s ran out at step 24. An M grant, a memory write, a queued invalidation
-and dirty snoop data were not reached in that time. An earlier and longer
-run of the same covers reached the queued invalidation at step 26. The
-random run of the harness (``make formal-sim``, ten seeds of 20,000
-cycles) passed every seed with about 1,250 fabric requests and 230 memory
-writes each. Its longest retire wait was 70 counted cycles, against the
-bound of 133.
+In the run recorded before these figures, the cover job reached an accepted core request (step 6), a core
+response (step 8), a fabric request (step 10) and a grant beat (step 13)
+before its 540 s ran out at step 24. An M grant, a memory write, a queued
+invalidation and dirty snoop data were not reached in that time. An
+earlier and longer run of the same covers reached the queued invalidation
+at step 26. The harness check of the home rules ran without a failure to
+depth 21 in that run. The random run of the harness (``make formal-sim``,
+ten seeds of 20,000 cycles) passed every seed with the invariants
+i_directory to i_stale_held checked in every cycle, with 1,248 to 1,298
+fabric requests and 221 to 245 memory writes per seed. Its longest retire
+wait was 70 counted cycles, against the bound of 133.
 
 The same properties run in simulation as listed below.
 
