@@ -142,15 +142,15 @@ JL2_SRSP_DEPTH      2     Inbound response queue
 JL2_INSTALL_AGE     8     Cycles after which an install op beats snoop ops once
 JL2_IQ_AGE_LIMIT    64    Cycles after which a queued invalidation is promoted
 JL2_LR_HOLD_LIMIT   64    Longest CompAck hold after an LR grant
-JL2_FLOP_RAM_BITS   4096  Largest array kept in flops
+JL2_FLOP_RAM_BITS   1024  Largest array kept in flops
 =================== ===== ======================================================
 
 3 Storage
 =========
 
-All arrays go through ``jl2_sram_1r1w``, which has one read and one write
-port, returns read data the cycle after the read, and returns the old data
-when one address is read and written in the same cycle. Arrays of up to 4096
+The tag, data, PLRU, replay and fill arrays go through ``jl2_sram_1r1w``,
+which has one read and one write port, returns read data the cycle after the read, and returns the old data
+when one address is read and written in the same cycle. Arrays of up to 1024
 bits are flops. Larger ones are tiled from the ASAP7 register-file macros
 (``fakeregfile_128x64`` for 128 rows or more, ``fakeregfile_64x64`` above
 32 rows, ``fakeregfile_32x46`` otherwise), whose behavioural models are
@@ -165,9 +165,9 @@ Core tag copy      SETS × ROW_W           512 × 288     Register-file tiles
 Snoop tag copy     SETS × ROW_W           512 × 288     Register-file tiles
 Data bank (×4)     SETS / 2 × WAYS rows   2048 × 256    Register-file tiles
                    of 256
-PLRU               SETS × (WAYS − 1)      512 × 7       Flops
+PLRU               SETS × (WAYS − 1)      512 × 7       Register-file tiles
 Replay queue data  16 × 288               4608          Register-file tiles
-Fill buffer (×2)   MSHRS × 256, one per   16 × 256      Flops
+Fill buffer (×2)   MSHRS × 256, one per   16 × 256      Register-file tiles
                    beat
 Victim data        VICTIMS × 512          4096          Flops
 Snoop data slots   SNOOP_DEPTH × 512      4096          Flops
@@ -175,7 +175,10 @@ Write buffer       8 × 256                2048          Flops
 ================== ====================== ============= ==========================
 
 In the default build a data bank takes 64 ``fakeregfile_128x64`` tiles, a
-tag copy 20, and the replay queue data 7 ``fakeregfile_32x46`` tiles.
+tag copy 20 and the PLRU array 4. The replay queue data takes 7
+``fakeregfile_32x46`` tiles and each fill buffer 6. The victim data, snoop
+data slots and write buffer are registers inside their units and do not go
+through the wrapper.
 
 A tag entry holds the tag and a 3-bit state (I, S, E, O, M as in the
 interface encodings). Both tag copies take the same whole-row write in the
@@ -355,7 +358,22 @@ AMO result                    Computed at P4 and registered. P4 forwarding
                               parallel-prefix carry network, so their depth
                               after the bank read grows with the logarithm
                               of the width.
+P3 address fanout             The P3 set and line are registered in copies,
+                              all loaded from the P2 address in the same
+                              cycle. The tag write port, the write buffer
+                              and install write, the hazard compares, the
+                              MSHR allocation, the LR reservation and CLEAN
+                              pins, and the queue drop each take their own
+                              copy, and each data bank takes its own set and
+                              way copy for the read address of its tiles.
+                              No copy drives more than a few dozen loads.
 ============================= ================================================
+
+The copies carry a ``keep`` attribute on their ``always`` blocks. Yosys
+merges flops with identical inputs in ``opt_merge`` unless the flop cell
+itself is kept, and ``read_slang`` passes the attribute to the cell only from
+the ``always`` block, not from the register declaration. The checker
+``jl2_req_pipe_chk`` asserts that every copy equals the P3 address.
 
 5 Replay queue
 ==============
@@ -409,9 +427,9 @@ CompAck is posted once the targets ahead of the first one that the granted
 state cannot serve have passed P3, so no snoop can find the line between the
 install and those targets. A target behind one that needs E or M parks again
 with it, and waiting for it as well would never end, because the Upgrade
-follows the CompAck. After the grant of an LR, CompAck is further held until
-the reservation is used or cleared, or JL2_LR_HOLD_LIMIT (64) cycles after
-the install. With the hold, contending LR/SC loops on different caches
+follows the CompAck. When the MSHR was opened by an LR, CompAck is further
+held until the reservation is used or cleared, or JL2_LR_HOLD_LIMIT (64)
+cycles after the install. An LR merged as a target gets no hold. With the hold, contending LR/SC loops on different caches
 cannot take the line from each other between LR and SC.
 
 When a store joins a ReadShared miss and the grant is S, the MSHR serves the
