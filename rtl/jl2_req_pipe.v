@@ -37,24 +37,26 @@ module jl2_req_pipe #(
     output [ROW_W-1:0] tag_wr_row,
 
     // data array controller
-    output [      1:0] dc_rd_en,
-    output [SET_W-1:0] dc_rd_set,
-    output [WAY_W-1:0] dc_rd_way,
-    input  [    255:0] dc_rd_data0,
-    input  [    255:0] dc_rd_data1,
-    output [      1:0] dc_wr_en,
-    output [SET_W-1:0] dc_wr_set,
-    output [WAY_W-1:0] dc_wr_way,
-    output [    511:0] dc_wr_data,
-    output             dc_wb_push_valid,
-    output [SET_W-1:0] dc_wb_push_set,
-    output [WAY_W-1:0] dc_wb_push_way,
-    output             dc_wb_push_beat,
-    output [    255:0] dc_wb_push_data,
-    input              dc_wb_hold,
-    output             dc_wb_kill_valid,
-    output [SET_W-1:0] dc_wb_kill_set,
-    output [WAY_W-1:0] dc_wb_kill_way,
+    output [                      1:0] dc_rd_en,
+    output [                SET_W-1:0] dc_rd_set,
+    output [                WAY_W-1:0] dc_rd_way,
+    output [`JL2_DATA_BANKS*SET_W-1:0] dc_rd_bank_set,
+    output [`JL2_DATA_BANKS*WAY_W-1:0] dc_rd_bank_way,
+    input  [                    255:0] dc_rd_data0,
+    input  [                    255:0] dc_rd_data1,
+    output [                      1:0] dc_wr_en,
+    output [                SET_W-1:0] dc_wr_set,
+    output [                WAY_W-1:0] dc_wr_way,
+    output [                    511:0] dc_wr_data,
+    output                             dc_wb_push_valid,
+    output [                SET_W-1:0] dc_wb_push_set,
+    output [                WAY_W-1:0] dc_wb_push_way,
+    output                             dc_wb_push_beat,
+    output [                    255:0] dc_wb_push_data,
+    input                              dc_wb_hold,
+    output                             dc_wb_kill_valid,
+    output [                SET_W-1:0] dc_wb_kill_set,
+    output [                WAY_W-1:0] dc_wb_kill_way,
 
     // core interface
     input                    core_creq_valid,
@@ -216,6 +218,7 @@ module jl2_req_pipe #(
   wire rq_iss_tgt_valid;
   wire [MSHR_W-1:0] rq_iss_tgt_idx;
   wire rq_iss_token;
+  wire rq_iss_error;
   wire rq_chk_wait;
   wire [255:0] rq_rd_wdata;
   wire [31:0] rq_rd_wstrb;
@@ -329,6 +332,7 @@ module jl2_req_pipe #(
   reg p1_token_reg;
   reg [1:0] p1_rsv_reg;
   reg p1_behind_reg;
+  reg p1_error_reg;
   reg [MSHR_W-1:0] p1_midx_reg;
   reg [1:0] p1_ikind_reg;
   reg [WAY_W-1:0] p1_iway_reg;
@@ -352,6 +356,7 @@ module jl2_req_pipe #(
   reg p2_token_reg;
   reg [1:0] p2_rsv_reg;
   reg p2_behind_reg;
+  reg p2_error_reg;
   reg [MSHR_W-1:0] p2_midx_reg;
   reg [1:0] p2_ikind_reg;
   reg [WAY_W-1:0] p2_iway_reg;
@@ -366,6 +371,12 @@ module jl2_req_pipe #(
   reg p3_valid_reg;
   reg [1:0] p3_class_reg;
   reg [PADDR_WIDTH-1:0] p3_addr_reg;
+  reg [SET_W-1:0] p3_tag_set_reg;
+  reg [SET_W-1:0] p3_data_set_reg;
+  reg [LINE_W-1:0] p3_hazard_line_reg;
+  reg [LINE_W-1:0] p3_alloc_line_reg;
+  reg [LINE_W-1:0] p3_book_line_reg;
+  reg [LINE_W-1:0] p3_drop_line_reg;
   reg p3_park_reg;
   reg [3:0] p3_op_reg;
   reg [5:0] p3_id_reg;
@@ -423,7 +434,7 @@ module jl2_req_pipe #(
 
   wire [LINE_W-1:0] p1_line = p1_addr_reg[PADDR_WIDTH-1:6];
   wire [LINE_W-1:0] p2_line = p2_addr_reg[PADDR_WIDTH-1:6];
-  wire [LINE_W-1:0] p3_line = p3_addr_reg[PADDR_WIDTH-1:6];
+  wire [LINE_W-1:0] p3_line = p3_hazard_line_reg;
   wire [SET_W-1:0] p1_set = p1_line[SET_W-1:0];
   wire [SET_W-1:0] p2_set = p2_line[SET_W-1:0];
   wire [SET_W-1:0] p3_set = p3_line[SET_W-1:0];
@@ -469,6 +480,7 @@ module jl2_req_pipe #(
     p1_token_reg     <= p0_token;
     p1_rsv_reg       <= p0_rsv;
     p1_behind_reg    <= p0_behind;
+    p1_error_reg     <= sel_rq && rq_iss_error;
     p1_midx_reg      <= mshr_inst_idx;
     p1_ikind_reg     <= mshr_inst_kind;
     p1_iway_reg      <= mshr_inst_way;
@@ -491,6 +503,7 @@ module jl2_req_pipe #(
     p2_token_reg     <= p1_token_reg;
     p2_rsv_reg       <= p1_rsv_reg;
     p2_behind_reg    <= p1_behind && (p1_class_reg == CLASS_CORE);
+    p2_error_reg     <= p1_error_reg;
     p2_midx_reg      <= p1_midx_reg;
     p2_ikind_reg     <= p1_ikind_reg;
     p2_iway_reg      <= p1_iway_reg;
@@ -733,6 +746,7 @@ module jl2_req_pipe #(
       .op_target_valid   (p2_tgt_valid_reg),
       .op_target_idx     (p2_tgt_idx_reg),
       .op_behind         (p2_behind),
+      .op_error          (p2_error_reg),
       .op_snoop_kind     (p2_skind_reg),
       .inst_idx          (p2_midx_reg),
       .inst_kind         (p2_ikind_reg),
@@ -924,7 +938,6 @@ module jl2_req_pipe #(
 
   always @(posedge clk) begin
     p3_class_reg          <= p2_class_reg;
-    p3_addr_reg           <= p2_addr_reg;
     p3_op_reg             <= p2_op_reg;
     p3_id_reg             <= p2_id_reg;
     p3_size_reg           <= p2_size_reg;
@@ -941,7 +954,6 @@ module jl2_req_pipe #(
     p3_tag_write_reg      <= d_tag_write;
     p3_tag_row_reg        <= d_tag_row;
     p3_read_beats_reg     <= d_read_beats;
-    p3_read_way_reg       <= d_read_way;
     p3_fill_write_reg     <= d_fill_write;
     p3_kill_reg           <= d_kill;
     p3_kill_way_reg       <= d_kill_way;
@@ -1000,6 +1012,67 @@ module jl2_req_pipe #(
     p4_tag_row_reg        <= p3_tag_row_reg;
   end
 
+  // --------------------------------------------------------------------------
+  // P3 address copies
+  // --------------------------------------------------------------------------
+  // Each consumer group takes its own copy of the P3 set or line, loaded from
+  // the P2 address, so no flop drives more than a few dozen loads. The keep
+  // attribute goes on the always blocks, because read_slang passes it to the
+  // flop cell only from there, and opt_merge would fold the copies into one.
+  (* keep *)
+  always @(posedge clk) begin
+    p3_addr_reg     <= p2_addr_reg;
+    p3_read_way_reg <= d_read_way;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    p3_tag_set_reg <= p2_set;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    p3_data_set_reg <= p2_set;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    p3_hazard_line_reg <= p2_line;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    p3_alloc_line_reg <= p2_line;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    p3_book_line_reg <= p2_line;
+  end
+
+  (* keep *)
+  always @(posedge clk) begin
+    p3_drop_line_reg <= p2_line;
+  end
+
+  // One set and way copy per data bank, for the read address of its tiles
+  genvar bank;
+  generate
+    for (bank = 0; bank < `JL2_DATA_BANKS; bank = bank + 1) begin : g_bank_addr
+      reg [SET_W-1:0] set_reg;
+      reg [WAY_W-1:0] way_reg;
+
+      (* keep *)
+      always @(posedge clk) begin
+        set_reg <= p2_set;
+        way_reg <= d_read_way;
+      end
+
+      assign dc_rd_bank_set[bank*SET_W+:SET_W] = set_reg;
+      assign dc_rd_bank_way[bank*WAY_W+:WAY_W] = way_reg;
+    end
+  endgenerate
+
   // ==========================================================================
   // P3 actions
   // ==========================================================================
@@ -1026,23 +1099,23 @@ module jl2_req_pipe #(
   );
 
   assign tag_wr_en              = p3_valid_reg && p3_tag_write_reg;
-  assign tag_wr_set             = p3_set;
+  assign tag_wr_set             = p3_tag_set_reg;
   assign tag_wr_row             = p3_tag_row_reg;
 
   assign dc_rd_en               = p3_valid_reg ? p3_read_beats_reg : 2'b00;
-  assign dc_rd_set              = p3_set;
+  assign dc_rd_set              = p3_data_set_reg;
   assign dc_rd_way              = p3_read_way_reg;
   assign dc_wr_en               = (p3_valid_reg && p3_fill_write_reg) ? 2'b11 : 2'b00;
-  assign dc_wr_set              = p3_set;
+  assign dc_wr_set              = p3_data_set_reg;
   assign dc_wr_way              = p3_iway_reg;
   assign dc_wr_data             = mshr_fill_rd_data;
   assign dc_wb_kill_valid       = p3_valid_reg && p3_kill_reg;
-  assign dc_wb_kill_set         = p3_set;
+  assign dc_wb_kill_set         = p3_data_set_reg;
   assign dc_wb_kill_way         = p3_kill_way_reg;
 
   assign mshr_alloc_valid       = p3_valid_reg && p3_alloc_reg;
   assign mshr_alloc_idx         = p3_alloc_idx_reg;
-  assign mshr_alloc_line        = p3_line;
+  assign mshr_alloc_line        = p3_alloc_line_reg;
   assign mshr_alloc_kind        = p3_alloc_kind_reg;
   assign mshr_alloc_way         = p3_alloc_way_reg;
   assign mshr_alloc_state       = p3_alloc_state_reg;
@@ -1080,7 +1153,7 @@ module jl2_req_pipe #(
   assign iq_apply_done_valid    = p3_valid_reg && p3_apply_done_reg;
   assign iq_apply_done_idx      = p3_aidx_reg;
   assign iq_drop_valid          = p3_valid_reg && (p3_iq_drop_reg || p3_silent);
-  assign iq_drop_line           = p3_silent ? p3_vb_line_reg : p3_line;
+  assign iq_drop_line           = p3_silent ? p3_vb_line_reg : p3_drop_line_reg;
 
   assign core_inv_valid         = p3_valid_reg && p3_inv_notice_reg;
   assign core_inv_line          = p3_inv_line_reg;
@@ -1101,7 +1174,7 @@ module jl2_req_pipe #(
       .lr_set       (p3_valid_reg && p3_lr_set_reg),
       .lr_clear     (p3_valid_reg && p3_lr_clear_reg),
       .lr_hold_set  (p3_lr_hold_reg),
-      .line         (p3_line),
+      .line         (p3_book_line_reg),
       .alloc        (p3_valid_reg && p3_alloc_reg),
       .alloc_idx    (p3_alloc_idx_reg),
       .alloc_clean  (p3_alloc_kind_reg == `JL2_MSHR_CLEAN),
@@ -1162,6 +1235,7 @@ module jl2_req_pipe #(
       .iss_tgt_valid (rq_iss_tgt_valid),
       .iss_tgt_idx   (rq_iss_tgt_idx),
       .iss_token     (rq_iss_token),
+      .iss_error     (rq_iss_error),
       .iss_grant     (sel_rq),
       .chk_line      (p1_line),
       .chk_wait      (rq_chk_wait),
@@ -1180,6 +1254,7 @@ module jl2_req_pipe #(
       .park_widx     (p3_park_widx_reg),
       .park_ready    (p3_park_ready_reg || p3_event || join_lost),
       .park_armed    (p3_park_armed_reg),
+      .error_mark    (p3_valid_reg && p3_mark_error_reg),
       .rd_en         (p3_valid_reg && p3_merge_reg),
       .rd_idx        (p3_slot_reg),
       .rd_wdata      (rq_rd_wdata),
@@ -1210,7 +1285,7 @@ module jl2_req_pipe #(
   ) u_data (
       .clk          (clk),
       .rst_n        (rst_n),
-      .p3_set       (p3_set),
+      .p3_set       (p3_addr_reg[6+:SET_W]),
       .p3_way       (p3_read_way_reg),
       .p3_beat      (p3_addr_reg[5]),
       .p3_word      (p3_addr_reg[4:2]),
