@@ -937,8 +937,10 @@ seen.
 
 The CI runs are listed in ``dv/tests/fence.list``, and longer runs for
 ``make regress`` in ``dv/tests/fence_long.list``. The runs below were made
-with the default testbench builds, 1000 iterations per pair. The figures of
-both pairs are added up.
+with the testbench builds of ``make test``, before the merge of the P0 and
+write-buffer changes of the request pipeline, at 1000 iterations per pair.
+The figures of both pairs are added up. At IQ_DEPTH 0 (small) the SnpInv of
+a is answered after its apply, so a is never queued.
 
 ================ ====== ==== ========== ======= ============ ============ ===========
 Test             Build  Seed Iterations New b   FENCEs with  Loads of a   Reorderings
@@ -951,6 +953,8 @@ fence_mp_nofence two    1    2000       2000    none issued  457          400
 fence_mp_nofence two    2    2000       2000    none issued  488          429
 fence_mp         iq1    1    2000       1658    59           0            0
 fence_mp_nofence iq1    1    2000       2000    none issued  0            0
+fence_mp         small  1    2000       1608    0            0            0
+fence_mp_nofence small  1    2000       2000    none issued  0            0
 ================ ====== ==== ========== ======= ============ ============ ===========
 
 The loaded-queue runs gave the figures below.
@@ -960,6 +964,7 @@ Test             Build  Seed Queue peak   Times full    Stale reads
 ================ ====== ==== ============ ============= ============
 rand_2c          two    1    8 of 8       3             0
 rand_2c          iq1    1    1 of 1       444           0
+rand_2c          small  1    0 of 0       0             0
 ================ ====== ==== ============ ============= ============
 
 A FENCE that responds without waiting for its marked entries (mutant 31 of
