@@ -937,8 +937,8 @@ seen.
 
 The CI runs are listed in ``dv/tests/fence.list``, and longer runs for
 ``make regress`` in ``dv/tests/fence_long.list``. The runs below were made
-with the testbench builds of ``make test``, before the merge of the P0 and
-write-buffer changes of the request pipeline, at 1000 iterations per pair.
+with the testbench builds of ``make test`` on the RTL of commit 35d1fae, at
+1000 iterations per pair.
 The figures of both pairs are added up. At IQ_DEPTH 0 (small) the SnpInv of
 a is answered after its apply, so a is never queued.
 
@@ -957,6 +957,10 @@ fence_mp         small  1    2000       1608    0            0            0
 fence_mp_nofence small  1    2000       2000    none issued  0            0
 ================ ====== ==== ========== ======= ============ ============ ===========
 
+On the RTL of commit 767f82c, build two gave 413 reorderings in 2000 iterations of
+fence_mp_nofence (seed 1, 491 loads of a with a queued) and 730 FENCEs with
+a queued and no reordering in fence_mp (seed 2).
+
 The loaded-queue runs gave the figures below.
 
 ================ ====== ==== ============ ============= ============
@@ -965,7 +969,11 @@ Test             Build  Seed Queue peak   Times full    Stale reads
 rand_2c          two    1    8 of 8       3             0
 rand_2c          iq1    1    1 of 1       444           0
 rand_2c          small  1    0 of 0       0             0
+rand_2c          two    1    8 of 8       3             17
 ================ ====== ==== ============ ============= ============
+
+The last row was run on the RTL of commit 767f82c. The loaded-queue mode has not been
+run on four, large, sets64, sets4k and tiny.
 
 A FENCE that responds without waiting for its marked entries (mutant 31 of
 ``dv/mutants/mutants.tsv``) still survives fence_mp. A FENCE of the reader
