@@ -9,8 +9,9 @@
 # The run fails when a row recorded as killed survives, when a mutant can
 # not be applied or built, or when a row has no recorded result. Rows
 # recorded as survived are reported and do not fail the run, because each
-# stands in the known-issues list of the README. Rows recorded as gone lost
-# their line in a later change of the design and are not run.
+# stands in the known-issues list of the README. Rows recorded as equivalent
+# were proved so by dv/mutants/eqy.sh and must survive. Rows recorded as gone
+# lost their line in a later change of the design and are not run.
 set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
@@ -99,8 +100,8 @@ for id in "${ids[@]}"; do
       ;;
     survived)
       survived=$((survived + 1))
-      if [ "$recorded" = survived ]; then
-        echo "mutant $id: survived $test, a listed survivor"
+      if [ "$recorded" = survived ] || [ "$recorded" = equivalent ]; then
+        echo "mutant $id: survived $test, recorded as $recorded"
       else
         bad=$((bad + 1))
         echo "mutant $id: survived $test, recorded as $recorded"
