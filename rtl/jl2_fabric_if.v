@@ -175,22 +175,29 @@ module jl2_fabric_if #(
   // --------------------------------------------------------------------------
   // Send-time queue check
   // --------------------------------------------------------------------------
-  function queued;
-    input [LINE_W-1:0] line;
-    input [IQD-1:0] valid_vec;
-    input [IQD*LINE_W-1:0] line_flat;
-    integer k;
-    begin
-      queued = 1'b0;
-      for (k = 0; k < IQD; k = k + 1) begin
-        if (valid_vec[k] && (line_flat[k*LINE_W+:LINE_W] == line)) queued = 1'b1;
-      end
-    end
-  endfunction
-
   // The MSHR file checks its own candidates
-  wire             vb_req_queued = queued(vb_req_line, iq_valid_vec, iq_line_flat);
-  wire             vb_dat_queued = queued(vb_dat_line, iq_valid_vec, iq_line_flat);
+  wire vb_req_queued;
+  wire vb_dat_queued;
+
+  jl2_iq_match #(
+      .LINE_W(LINE_W),
+      .IQD   (IQD)
+  ) u_vb_req_queued (
+      .line     (vb_req_line),
+      .valid_vec(iq_valid_vec),
+      .line_flat(iq_line_flat),
+      .hit      (vb_req_queued)
+  );
+
+  jl2_iq_match #(
+      .LINE_W(LINE_W),
+      .IQD   (IQD)
+  ) u_vb_dat_queued (
+      .line     (vb_dat_line),
+      .valid_vec(iq_valid_vec),
+      .line_flat(iq_line_flat),
+      .hit      (vb_dat_queued)
+  );
 
   // --------------------------------------------------------------------------
   // Outbound credit counters

@@ -461,26 +461,49 @@ module jl2_mshr #(
   // of that cycle, and registered, which keeps the line compare off the
   // bypass select. The check is conservative, because an entry that leaves
   // in the P2 cycle still blocks for one cycle.
-  function queued;
-    input [LINE_W-1:0] line;
-    integer k;
-    begin
-      queued = 1'b0;
-      for (k = 0; k < IQD; k = k + 1) begin
-        if (iq_valid_vec[k] && (iq_line_flat[k*LINE_W+:LINE_W] == line)) queued = 1'b1;
-      end
-    end
-  endfunction
+  wire lk_queued;
+  wire req_cand_queued;
+  wire ack_cand_queued;
+
+  jl2_iq_match #(
+      .LINE_W(LINE_W),
+      .IQD   (IQD)
+  ) u_lk_queued (
+      .line     (lk_line),
+      .valid_vec(iq_valid_vec),
+      .line_flat(iq_line_flat),
+      .hit      (lk_queued)
+  );
+
+  jl2_iq_match #(
+      .LINE_W(LINE_W),
+      .IQD   (IQD)
+  ) u_req_queued (
+      .line     (line_flat[req_cand_reg*LINE_W+:LINE_W]),
+      .valid_vec(iq_valid_vec),
+      .line_flat(iq_line_flat),
+      .hit      (req_cand_queued)
+  );
+
+  jl2_iq_match #(
+      .LINE_W(LINE_W),
+      .IQD   (IQD)
+  ) u_ack_queued (
+      .line     (line_flat[ack_cand_reg*LINE_W+:LINE_W]),
+      .valid_vec(iq_valid_vec),
+      .line_flat(iq_line_flat),
+      .hit      (ack_cand_queued)
+  );
 
   reg byp_queued_reg;
 
   always @(posedge clk) begin
     if (!rst_n) byp_queued_reg <= 1'b0;
-    else byp_queued_reg <= queued(lk_line) || (iq_push_valid && (iq_push_line == lk_line));
+    else byp_queued_reg <= lk_queued || (iq_push_valid && (iq_push_line == lk_line));
   end
 
-  assign req_queued = req_byp ? byp_queued_reg : queued(line_flat[req_cand_reg*LINE_W+:LINE_W]);
-  assign ack_queued = ack_byp ? byp_queued_reg : queued(line_flat[ack_cand_reg*LINE_W+:LINE_W]);
+  assign req_queued = req_byp ? byp_queued_reg : req_cand_queued;
+  assign ack_queued = ack_byp ? byp_queued_reg : ack_cand_queued;
 
   // Fabric request
   assign req_valid = req_live || req_byp;

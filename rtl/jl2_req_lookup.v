@@ -80,7 +80,7 @@ module jl2_req_lookup #(
     output reg               vb_hit,
     output reg [  VIC_W-1:0] vb_idx,
     output                   vb_moving,
-    output reg               iq_hit,
+    output                   iq_hit,
     output                   apply_live,
     output                   lr_valid_fwd,
     output     [ LINE_W-1:0] lr_line_fwd
@@ -146,13 +146,17 @@ module jl2_req_lookup #(
         vb_idx = c[VIC_W-1:0];
       end
     end
-    iq_hit = 1'b0;
-    for (c = 0; c < IQD; c = c + 1) begin
-      if (iq_valid_vec[c] && (iq_line_flat[c*LINE_W+:LINE_W] == line)) begin
-        iq_hit = 1'b1;
-      end
-    end
   end
+
+  jl2_iq_match #(
+      .LINE_W(LINE_W),
+      .IQD   (IQD)
+  ) u_iq_match (
+      .line     (line),
+      .valid_vec(iq_valid_vec),
+      .line_flat(iq_line_flat),
+      .hit      (iq_hit)
+  );
 
   // An apply whose entry was dropped by a newer grant leaves the line alone.
   // Both lines a drop at P3 can name are compared before the queue compare

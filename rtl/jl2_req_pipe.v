@@ -557,17 +557,17 @@ module jl2_req_pipe #(
       (p4_tag_write_reg && (p4_tag_set_reg == p2_set)) ? p4_tag_row_reg : tag_core_rd_row;
 
   // A line evicted while an invalidation for it is queued leaves silently.
-  reg iq_victim_hit;
+  wire iq_victim_hit;
 
-  integer n3;
-  always @(*) begin
-    iq_victim_hit = 1'b0;
-    for (n3 = 0; n3 < IQD; n3 = n3 + 1) begin
-      if (iq_valid_vec[n3] && (iq_line_flat[n3*LINE_W+:LINE_W] == p3_vb_line_reg)) begin
-        iq_victim_hit = 1'b1;
-      end
-    end
-  end
+  jl2_iq_match #(
+      .LINE_W(LINE_W),
+      .IQD   (IQD)
+  ) u_victim_queued (
+      .line     (p3_vb_line_reg),
+      .valid_vec(iq_valid_vec),
+      .line_flat(iq_line_flat),
+      .hit      (iq_victim_hit)
+  );
 
   wire p3_silent = p3_evict_reg && iq_victim_hit;
 
