@@ -1158,20 +1158,30 @@ test, assertion or cycle watchdog is a kill. The target fails when a row
 differs from its recorded result, cannot be applied, does not build or hits
 the wall-clock limit. Rows 3 and 14 lost their lines when the victim-buffer
 pick moved into ``jl2_rr_pick`` and the P2 victim validity moved to the
-PLRU, so they keep the result "gone" and are not run.
+PLRU, so they keep the result "gone" and are not run. Rows 60 and 61 were
+added for err_upg_lost and lr_hold_merged.
 
-The last run of ``make mutants`` gave the results below.
+A row that no test can kill may instead be proved equivalent.
+``dv/mutants/eqy.sh <row>`` reads the row's file unchanged and with the row
+applied, and eqy compares the module of that file at its own ports, so a
+proof there also holds at the top. A partition that is not proved fails the
+run.
+
+The last run of ``make mutants`` gave the results below. Rows 39, 40, 44,
+47, 60 and 61 were run afterwards one at a time with
+``dv/mutants/run.sh``, against the tests of this revision.
 
 ========= ===== ===================================================================
 Result    Rows  Row numbers
 ========= ===== ===================================================================
-Killed    36    1, 2, 4, 5, 6, 7, 8, 9, 11, 12, 13, 16, 17, 18, 20, 22, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 45, 46, 50, 51, 52, 53, 54, 55
-Survived  14    10, 15, 19, 21, 23, 24, 25, 26, 29, 31, 39, 40, 44, 47
+Killed    39    1, 2, 4, 5, 6, 7, 8, 9, 11, 12, 13, 16, 17, 18, 20, 22, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61
+Survived  13    10, 15, 19, 21, 23, 24, 25, 26, 29, 31, 39, 40, 47
 Gone      2     3, 14
 ========= ===== ===================================================================
 
-The survivors are explained below. None has a test or an equivalence proof
-yet, so each stands in the known issues of the README.
+The survivors are explained below. Rows 39 and 40 are the two survivors
+waived under the customer's limit of two. The others stand in the known
+issues of the README until they have a test or a proof.
 
 ====== ======================================================================
 Row    Reason it survives
@@ -1179,7 +1189,8 @@ Row    Reason it survives
 10, 15 The error answers of an MSHR. ``err_mshr_targets`` fails on the
 , 25   unchanged design, so it cannot judge these rows until that fault is
        fixed. Row 41 is killed by the same test for the same reason, so its
-       kill shows nothing either.
+       kill shows nothing either. The fix of that fault has been merged,
+       and these rows have not been rerun against it.
 19, 23 Reset values of a replay flag, a CLEAN pin and a response slot count.
 , 24   Each register is rewritten before its first use after reset in every
        test, so these may be equivalent. Not proved.
@@ -1195,10 +1206,22 @@ Row    Reason it survives
 31     A FENCE that does not wait for its marked entries. The marked entries
        are applied urgently ahead of the reader's next load in every run of
        ``fence_mp``, so the wait is not seen at the ports.
-39, 40 The LR CompAck hold limit. The hold in ``lr_hold_expire`` ends by
-       another path, so the test does not see the limit.
-44     The 32-deep macro tiles. ``ram_tiles`` on the large build is needed,
-       and the test used did not reach those tiles.
-47     A miss on a line pinned by an earlier CLEAN. Another guard holds the
-       request back, so the row may be equivalent. Not proved.
+47     A request that meets a line pinned by an earlier CLEAN.
+       maint_pinned_miss sends a LOAD or STORE after a SnpInv or SnpShared
+       has crossed the CLEAN, so the tags no longer hold the line in M and
+       only the open CLEAN MSHR can hold the request back. With the row
+       applied the run is the same to the cycle. ``dv/mutants/eqy.sh``
+       proved ``jl2_req_decide`` with the row equivalent to the unchanged
+       module (606 of 606 partitions) before the error-answer change of
+       the same module, so another branch of the decision parks the
+       request behind the open MSHR. The proof has not been repeated on
+       the current module.
+39, 40 Waived. The 64-cycle count of the LR hold in ``jl2_req_book``.
+       Every MSHR opened by an LR keeps its own hold flag and 64-cycle
+       count from the same install and ends the hold by itself, so the
+       count of the book is redundant and cannot be seen at the ports.
+       With either row applied, lr_hold_expire still sees the CompAck 72
+       cycles after the grant of an LR's own miss and of an LR's own
+       Upgrade, as on the unchanged design. An eqy proof at the top was
+       not attempted.
 ====== ======================================================================
