@@ -795,10 +795,10 @@ ram_tiles         Every set and way written and read back as     one (1), sets64
                   tiles
 ================= ============================================== ========================
 
-The test err_mshr_targets fails today, because the merged targets of an MSHR
-in error start a new miss and answer OKAY. It is listed in
-``dv/tests/known_failures.txt``. The home model
-sends the grant in S of err_mshr_targets and the UpgradeGrant of
+The test err_mshr_targets passes on the design with the error answers of
+parked requests (build one, seed 1): every merged target answers ERROR,
+with one request and one CompAck per round. The home model sends the grant
+in S of err_mshr_targets and the UpgradeGrant of
 err_upg_lost once on request of the test (``bad_grant`` and ``lost_grant``
 in ``dv/tb/jl2_tb_pkg.sv``), and leaves its directory without a holder
 after the refused UpgradeGrant. In install_age the snoop stream reaches
