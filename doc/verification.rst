@@ -1275,13 +1275,6 @@ pick moved into ``jl2_rr_pick`` and the P2 victim validity moved to the
 PLRU, so they keep the result "gone" and are not run. Rows 60 and 61 were
 added for err_upg_lost and lr_hold_merged.
 
-Result    Rows  Row numbers
-========= ===== ===================================================================
-Killed    39    1, 2, 4, 5, 6, 7, 8, 9, 11, 12, 13, 16, 17, 18, 20, 22, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61
-Survived  13    10, 15, 19, 21, 23, 24, 25, 26, 29, 31, 39, 40, 47
-Gone      2     3, 14
-========= ===== ===================================================================
-=======
 A survivor that no test from the specification can catch is given to
 ``make eqy`` (``dv/formal/eqy/``), listed in ``dv/formal/eqy/rows.list``
 with the unit that holds its line. The target applies the row to a copy of
