@@ -1287,16 +1287,18 @@ five builds. Rows recorded as "equivalent" are not run by ``make mutants``.
 The results below come from the last run of ``make mutants``, except rows
 19, 21, 23, 24 and 26, which were run afterwards on their own with
 ``dv/mutants/run.sh`` against the tests now in their rows, or proved by
-``make eqy``, and rows 39, 40, 44, 47, 60 and 61, which were run one at a
-time with ``dv/mutants/run.sh`` against the maintenance tests of this
-revision.
+``make eqy``, and rows 10, 15, 25, 39, 40, 41, 44, 47, 60 and 61, which
+were run one or two at a time with ``dv/mutants/run.sh`` against the
+maintenance tests of this revision. Rows 10, 15, 25 and 41 were run on the
+design with the error answers of parked requests, against err_mshr_targets,
+which now names them.
 
 ========== ===== ===================================================================
 Result     Rows  Row numbers
 ========== ===== ===================================================================
-Killed     39    1, 2, 4, 5, 6, 7, 8, 9, 11, 12, 13, 16, 17, 18, 20, 22, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61
+Killed     42    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61
 Equivalent 2     24, 26
-Survived   11    10, 15, 19, 21, 23, 25, 29, 31, 39, 40, 47
+Survived   8     19, 21, 23, 29, 31, 39, 40, 47
 Gone       2     3, 14
 ========== ===== ===================================================================
 
@@ -1317,11 +1319,6 @@ issues of the README until they have a test or a proof.
 ====== ======================================================================
 Row    Reason it survives
 ====== ======================================================================
-10, 15 The error answers of an MSHR. ``err_mshr_targets`` fails on the
-, 25   unchanged design, so it cannot judge these rows until that fault is
-       fixed. Row 41 is killed by the same test for the same reason, so its
-       kill shows nothing either. The fix of that fault has been merged,
-       and these rows have not been rerun against it.
 19     Reset value of a replay-queue flag. It survives ``reset_busy``,
        ``reset_status``, ``reset_mid`` and ``reset_first``. Its eqy proof
        has not yet been run in all five builds.
