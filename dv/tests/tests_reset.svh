@@ -14,12 +14,16 @@ endfunction
 // Misses of every kind, response slots held full and CLEANs pinned at the
 // home, so that MSHRs, victim slots, replay slots and response slots are in
 // use when reset comes
-task automatic reset_load_up(int round, line_t dirty[$]);
+task automatic reset_load_up(int round, line_t dirty[$], ref line_t used[$]);
   int t;
   int set;
-  set = 90 + 2 * round;
+  set  = 90 + 2 * round;
+  used = dirty;
+  for (int k = 0; k < WAYS + 4; k++) used.push_back(line_at(800 + k, set));
+  used.push_back(line_at(820, set + 1));
+  used.push_back(line_at(821, set + 1));
   cfg.rsp_stall_pct = 80;
-  cfg.home_hold_wb = 1;
+  cfg.home_hold_wb  = 1;
   foreach (dirty[i]) issue(0, `JL2_OP_CLEAN, addr_of(dirty[i], 0), `JL2_SIZE_64, '0, '0, '0, 0, t);
   for (int k = 0; k < WAYS + 4; k++)
     issue(0, `JL2_OP_LOAD, addr_of(line_at(800 + k, set), k % 2), `JL2_SIZE_64, '0, '0, '0, 0, t);
@@ -44,6 +48,7 @@ task automatic t_reset_busy();
   rounds = 4;
   for (int round = 0; round < rounds; round++) begin
     line_t dirty[$];
+    line_t used[$];
     line_t fresh[$];
     line_t stored;
     int tickets[$];
@@ -64,7 +69,7 @@ task automatic t_reset_busy();
     end
 
     // Busy, then reset
-    reset_load_up(round, dirty);
+    reset_load_up(round, dirty, used);
     wait_cycles(20 + int'($urandom % 100));
     apb_read(0, `JL2_REG_STATUS, status, err);
     $display("reset_busy round %0d: STATUS 0x%0h before reset (MSHRs %0d, victims %0d, open %0d)",
@@ -113,7 +118,12 @@ task automatic t_reset_busy();
     cfg.rsp_stall_pct = 0;
     wait_quiet();
 
-    // One request per line since reset, one Writeback with retain for the CLEAN
+    // Nothing for the lines of before reset, one request per line since
+    // reset, one Writeback with retain for the CLEAN. Messages sent just
+    // before reset can still reach the home in its first cycles.
+    foreach (used[i])
+    check_eq(count_reqs(0, used[i], t_reset + 16), 0, $sformatf(
+             "requests after reset for line 0x%0h of before it", used[i]));
     foreach (fresh[i])
     check_eq(count_msgs(0, CH_REQ, `JL2_REQ_RS, fresh[i], t_reset), 1, $sformatf(
              "ReadShared of line 0x%0h after reset", fresh[i]));
@@ -139,12 +149,13 @@ endtask
 task automatic t_reset_status();
   for (int round = 0; round < 3; round++) begin
     line_t dirty[$];
+    line_t used[$];
     bit [31:0] status;
     bit err;
     int reads;
     dirty.push_back(line_at(900 + round, 120));
     store_line(0, dirty[0], {rand_beat(), rand_beat()});
-    reset_load_up(round, dirty);
+    reset_load_up(round, dirty, used);
     wait_cycles(30 + int'($urandom % 60));
     cfg.home_hold_wb = 0;
     request_reset(2 + round);
