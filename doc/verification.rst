@@ -771,8 +771,9 @@ reset_busy       Reset of 1 to 6 cycles while MSHRs, victim     one (1 2)
                  slots, CLEAN pins, parked requests and
                  response slots are in use. Requests queued
                  during reset are taken from the first ready
-                 cycle, each line sends one request after
-                 reset, a CLEAN sends one Writeback with
+                 cycle, no request is sent for a line of
+                 before reset, each new line sends one
+                 request, a CLEAN sends one Writeback with
                  retain, and STATUS reads idle once quiet
 reset_status     After such a reset every STATUS count reads 0  one (1)
                  during the walk, and READY and IDLE are set
@@ -1171,15 +1172,20 @@ unit below it equals the same unit of the sources, with the RAM macros as
 black boxes. A row counts as equivalent only when eqy ends with PASS in all
 five builds. Rows recorded as "equivalent" are not run by ``make mutants``.
 
+Rows 80 to 82 break the logic that the reset and miss tests of section 8
+target. Row 80 sends CompAck before the merged requests of a miss are
+performed, row 81 parks every request to a line without an MSHR while any
+MSHR is open, and row 82 keeps MSHR entries valid through reset.
+
 The results below come from the last run of ``make mutants``, except rows
-19, 21, 23, 24 and 26, which were run afterwards on their own with
-``dv/mutants/run.sh`` against the tests now in their rows, or proved by
-``make eqy``.
+19, 21, 23, 24, 26 and 80 to 82, which were run afterwards on their own
+with ``dv/mutants/run.sh`` against the tests now in their rows, or proved
+by ``make eqy``.
 
 ========== ===== ===================================================================
 Result     Rows  Row numbers
 ========== ===== ===================================================================
-Killed     36    1, 2, 4, 5, 6, 7, 8, 9, 11, 12, 13, 16, 17, 18, 20, 22, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 45, 46, 50, 51, 52, 53, 54, 55
+Killed     39    1, 2, 4, 5, 6, 7, 8, 9, 11, 12, 13, 16, 17, 18, 20, 22, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 45, 46, 50, 51, 52, 53, 54, 55, 80, 81, 82
 Equivalent 2     24, 26
 Survived   12    10, 15, 19, 21, 23, 25, 29, 31, 39, 40, 44, 47
 Gone       2     3, 14
