@@ -52,33 +52,77 @@ $(addprefix synth-,$(SYN_BUILDS)): synth-%: syn-tools
 	  > $(SYN_DIR)/$*/timing.log 2>&1 \
 	  || { tail -30 $(SYN_DIR)/$*/timing.log; echo "synth $*: timing failed, see $(SYN_DIR)/$*/timing.log"; exit 1; }
 
+# The worst endpoints of each synthesized build, grouped by start and end
+# unit. JL2_PATH_COUNT sets how many endpoints are listed. Run make synth first.
+JL2_PATH_COUNT ?= 3000
+
+.PHONY: synth-paths $(addprefix synth-paths-,$(SYN_BUILDS))
+synth-paths: $(addprefix synth-paths-,$(SYN_BUILDS))
+
+$(addprefix synth-paths-,$(SYN_BUILDS)): synth-paths-%: syn-tools
+	@test -f $(SYN_DIR)/$*/results/asap7/jl2_$*/base/1_synth.odb \
+	  || { echo "synth-paths $*: no netlist, run make synth"; exit 1; }
+	@rm -f $(call syn_reports,$*)/jl2_synth_paths.rpt
+	@$(call flow_make,$*) RUN_SCRIPT=$(abspath syn/synth_paths.tcl) RUN_LOG_NAME_STEM=jl2_synth_paths \
+	  JL2_PATH_COUNT=$(JL2_PATH_COUNT) run > $(SYN_DIR)/$*/paths.log 2>&1 \
+	  || { tail -30 $(SYN_DIR)/$*/paths.log; echo "synth-paths $*: timing failed, see $(SYN_DIR)/$*/paths.log"; exit 1; }
+	@echo "synth-paths $*"
+	@python3 syn/path_groups.py $(call syn_reports,$*)/jl2_synth_paths.rpt
+
 # ============================================================================
 # Layout
 # ============================================================================
-# The 32 KiB, 4-way layout build synthesizes to about 229,000 cells, far past
-# what the flow places and routes in reasonable time and memory. make pnr lays
-# out the same capacity and ways with the queues at their smallest tested
-# sizes. ABC maps it with the area script, which takes a fraction of the time
-# of the speed script, and the flow repairs timing after placement.
-PARAMS_pnr := $(PARAMS_layout) MSHRS=4 IQ_DEPTH=0 VICTIMS=2 SNOOP_DEPTH=2 PADDR_WIDTH=32
+# jl2_top holds no logic of its own, so the layout build (32 KiB, 4 ways) is
+# laid out unit by unit, each unit as its own top. Units that map past 40,000
+# cells at the default queue sizes run at a smaller tested size: jl2_mshr
+# with MSHRS=4 (68,423 cells at 16, 19,973 at 4) and jl2_snoop with
+# SNOOP_DEPTH=2 (40,212 cells at 8). jl2_req_pipe is laid out whole with
+# MSHRS=4 to match jl2_mshr, at 41,483 cells (42,856 at 16). ABC maps every
+# unit with its area script. jl2_tag_array is almost all macro, and its six
+# tiles do not fit a die at the usual 40% utilization.
+PNR_UNITS := req_pipe mshr snoop core_if data_ctrl tag_array victim_buf \
+             fabric_if inv_queue regs
 
-pnr: syn-tools
-	@mkdir -p $(SYN_DIR)/$(PNR_BUILD)
-	@echo "pnr $(PNR_BUILD): $(PARAMS_$(PNR_BUILD))"
-	@$(call flow_make,$(PNR_BUILD)) ABC_AREA=1 > $(SYN_DIR)/$(PNR_BUILD)/pnr.log 2>&1 \
-	  || { tail -30 $(SYN_DIR)/$(PNR_BUILD)/pnr.log; echo "pnr: flow failed, see $(SYN_DIR)/$(PNR_BUILD)/pnr.log"; exit 1; }
-	@rm -f $(call syn_reports,$(PNR_BUILD))/jl2_pnr_timing.rpt
-	@$(call flow_make,$(PNR_BUILD)) RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=jl2_pnr_timing run \
-	  > $(SYN_DIR)/$(PNR_BUILD)/pnr_timing.log 2>&1 \
-	  || { tail -30 $(SYN_DIR)/$(PNR_BUILD)/pnr_timing.log; echo "pnr: timing failed, see $(SYN_DIR)/$(PNR_BUILD)/pnr_timing.log"; exit 1; }
-	@python3 syn/report.py pnr $(PNR_BUILD)=$(call syn_reports,$(PNR_BUILD))
+$(foreach u,$(PNR_UNITS),$(eval PARAMS_pnr_$(u) := $(PARAMS_layout)))
+PARAMS_pnr_mshr     := $(PARAMS_layout) MSHRS=4
+PARAMS_pnr_snoop    := $(PARAMS_layout) SNOOP_DEPTH=2
+PARAMS_pnr_req_pipe := $(PARAMS_layout) MSHRS=4
+
+$(foreach u,$(PNR_UNITS),$(eval UTILIZATION_pnr_$(u) := 40))
+UTILIZATION_pnr_tag_array := 20
+
+pnr_flow = $(call flow_make,pnr_$(1)) JL2_UNIT=$(1) ABC_AREA=1 \
+  CORE_UTILIZATION=$(UTILIZATION_pnr_$(1))
+pnr_reports = $(foreach u,$(PNR_UNITS),$(u)=$(call syn_reports,pnr_$(u)))
+
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@python3 syn/report.py pnr $(pnr_reports)
+
+# Prints what the unit runs reached so far, and fails for any unit unfinished
+pnr-report:
+	@python3 syn/report.py pnr $(pnr_reports)
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: syn-tools
+	@mkdir -p $(SYN_DIR)/pnr_$*
+	@echo "pnr $*: $(PARAMS_pnr_$*)"
+	@$(call pnr_flow,$*) > $(SYN_DIR)/pnr_$*/pnr.log 2>&1 \
+	  || { tail -30 $(SYN_DIR)/pnr_$*/pnr.log; echo "pnr $*: flow failed, see $(SYN_DIR)/pnr_$*/pnr.log"; exit 1; }
+	@rm -f $(call syn_reports,pnr_$*)/jl2_pnr_timing.rpt
+	@$(call pnr_flow,$*) RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=jl2_pnr_timing run \
+	  > $(SYN_DIR)/pnr_$*/pnr_timing.log 2>&1 \
+	  || { tail -30 $(SYN_DIR)/pnr_$*/pnr_timing.log; echo "pnr $*: timing failed, see $(SYN_DIR)/pnr_$*/pnr_timing.log"; exit 1; }
 
 # ============================================================================
-# Gate-level reset check
+# Gate-level tests
 # ============================================================================
-# The synthesized layout netlist starts from X in Icarus, is held in reset and
-# must keep every control output known afterwards. Run make synth first.
+# The synthesized layout netlist runs in Icarus from X. The reset test holds
+# the inputs idle and checks that every control output is known after reset.
+# The read test drives one read miss, a store hit and a read hit through the
+# core and fabric ports. Run make synth first.
 GLS_NETLIST := $(SYN_DIR)/layout/results/asap7/jl2_layout/base/1_2_yosys.v
+GLS_TESTS   := reset read
 GLS_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
@@ -89,11 +133,13 @@ gls:
 	done
 	@test -f $(GLS_NETLIST) || { echo "gls: no netlist $(GLS_NETLIST), run make synth"; exit 1; }
 	@mkdir -p $(SYN_DIR)/gls
-	@echo "gls: reset from X on the layout netlist"
-	@iverilog -g2005 -o $(SYN_DIR)/gls/reset.vvp -s jl2_gls_reset_tb \
-	  dv/gls/jl2_gls_reset_tb.v $(GLS_NETLIST) $(GLS_CELLS) $(MACRO_SIM) \
-	  > $(SYN_DIR)/gls/compile.log 2>&1 \
-	  || { tail -20 $(SYN_DIR)/gls/compile.log; exit 1; }
-	@vvp -n $(SYN_DIR)/gls/reset.vvp > $(SYN_DIR)/gls/reset.log 2>&1; \
-	  grep "^gls reset" $(SYN_DIR)/gls/reset.log; \
-	  grep -qx PASS $(SYN_DIR)/gls/reset.log || { tail -20 $(SYN_DIR)/gls/reset.log; echo "gls: FAIL"; exit 1; }
+	@status=0; for test in $(GLS_TESTS); do \
+	  echo "gls $$test: layout netlist"; \
+	  iverilog -g2005 -o $(SYN_DIR)/gls/$$test.vvp -s jl2_gls_$${test}_tb \
+	    dv/gls/jl2_gls_$${test}_tb.v $(GLS_NETLIST) $(GLS_CELLS) $(MACRO_SIM) \
+	    > $(SYN_DIR)/gls/$$test.compile.log 2>&1 \
+	    || { tail -20 $(SYN_DIR)/gls/$$test.compile.log; status=1; continue; }; \
+	  vvp -n $(SYN_DIR)/gls/$$test.vvp > $(SYN_DIR)/gls/$$test.log 2>&1; \
+	  grep "^gls $$test" $(SYN_DIR)/gls/$$test.log; \
+	  grep -qx PASS $(SYN_DIR)/gls/$$test.log || { tail -20 $(SYN_DIR)/gls/$$test.log; echo "gls $$test: FAIL"; status=1; }; \
+	done; exit $$status

@@ -555,7 +555,8 @@ module jl2_home (
     t = act[line];
 
     for (int c = 0; c < NC; c++) begin
-      if (t.to_snoop[c] && !(cfg.snp_hold && cfg.snp_hold_line == line)) begin
+      if (t.to_snoop[c] && !(cfg.snp_hold && cfg.snp_hold_line == line &&
+                             (cfg.snp_hold_cache < 0 || cfg.snp_hold_cache == c))) begin
         d = dir_get(line);
         send_snoop(line, c, t.snp_op, d.owner == c);
         t.to_snoop[c] = 1'b0;
@@ -585,6 +586,21 @@ module jl2_home (
           end
           bad_grants++;
           bad_grant = 0;
+          t.granted = 1;
+          act[line] = t;
+          return;
+        end
+        // A test can also ask for one UpgradeGrant to an Upgrade that must be
+        // answered with data, because its sender was invalidated meanwhile.
+        // The cache refuses it, so nobody is left holding the line.
+        if (lost_grant && lost_grant_line == line && t.as_unique &&
+            t.req.op == `JL2_REQ_UPG) begin
+          send_hrsp(t.cache, `JL2_SRSP_UPGGRANT, int'(t.req.txn), line, `JL2_ST_E);
+          d.owner = -1;
+          d.sharers = '0;
+          dir_put(line, d);
+          lost_grants++;
+          lost_grant = 0;
           t.granted = 1;
           act[line] = t;
           return;
