@@ -1324,8 +1324,10 @@ Row    Reason it survives
        fixed. Row 41 is killed by the same test for the same reason, so its
        kill shows nothing either.
 19     Reset value of a replay-queue flag. It survives ``reset_busy``,
-       ``reset_status``, ``reset_mid`` and ``reset_first``. Its eqy proof
-       has not yet been run in all five builds.
+       ``reset_status``, ``reset_mid`` and ``reset_first``. eqy proved
+       ``jl2_replay_q`` with the row equal to the unit without it in the
+       builds default, small and large, but the unit has changed since and
+       the proof has not been run on it again.
 21     The MSHR drain flag is ORed over all entries. It survives
        ``hit_beside_miss`` (hits beside an LR hold, a pending CLEAN and a
        drain, with the same latencies as the unchanged design) and
