@@ -685,7 +685,9 @@ t+4   P4    Beat with forwarding, byte merge or AMO ALU, response handed to
 t+5   P5    Registered beat pushed into the write buffer and forwarded to
             an op at P4 of the same {set, way}
 t+6         Pushed beat forwarded once more from its register
-===== ===== ================================================================== A younger access to the same beat takes the P5 result, or
+===== ===== ==================================================================
+
+A younger access to the same beat takes the P5 result, or
 the beat pushed one cycle earlier, at P4, so dependent stores and AMOs run
 back to back. Ops that push are held at P0 only while ``wb_hold`` is high.
 
