@@ -638,7 +638,9 @@ Snoop answer   Within 20 cycles of acceptance with 16 MSHRs   9 cycles at most
                busy and hits streaming, response-link stalls  (snoop_bound)
                excluded
 MSHR retire    After the last data beat, section 12.5         not yet measured
-Clock          2.78 ns (360 MHz), ASAP7 slow corner           not yet measured
+Clock          2.78 ns (360 MHz), ASAP7 slow corner           +629.6 ps slack at WC
+                                                              before placement
+                                                              (``make synth``)
 ============== ============================================== ========================
 
 12.2 Load hit

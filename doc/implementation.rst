@@ -108,36 +108,32 @@ the SDC, and ``make pnr`` times the reset paths with all others.
 =========
 
 The synthesis results are listed below. They were measured by ``make synth``
-on the RTL of commit 3dee1b8, before the request pipeline was split into
-``jl2_req_arb``, ``jl2_req_lookup`` and ``jl2_req_book``. The current RTL has
-not yet been measured.
+on the RTL of commit 2ad5991, which registers the P3 address in one copy per
+consumer group.
 
 ============================ ================ ================
 Figure                       default          layout
 ============================ ================ ================
-Cells                        280,102          228,617
-Flops                        36,280           32,582
-Area                         117,881.5 um2    41,478.7 um2
-Macros                       303              45
-Worst setup slack, WC        -1760.3 ps       +681.8 ps
-Total negative slack, WC     -10,891,942 ps   0 ps
+Cells                        215,842          184,536
+Flops                        24,168           24,009
+Area                         111,276.1 um2    36,248.3 um2
+Macros                       319              57
+Worst setup slack, WC        +629.6 ps        +593.7 ps
+Total negative slack, WC     0 ps             0 ps
 ============================ ================ ================
 
-The layout build meets the clock before placement. Its worst endpoints are
-the combinational APB read path from ``s_apb_paddr`` to ``s_apb_prdata``
-(depth 8 to 10) and the core request strobes into the core interface
-counters (depth 28).
+Both builds meet the clock before placement. In both, the worst endpoints
+are the combinational APB read path from ``s_apb_paddr`` to ``s_apb_prdata``
+(depth 8 to 11), which has 1112 ps between the two external delays. The
+macro counts include the MSHR fill buffers, which are register-file tiles
+since the flop limit of ``jl2_sram_1r1w`` is 1024 bits, and in the default
+build the PLRU array (4 tiles).
 
-The default build misses the clock by 1760.3 ps. Every one of its 3000
-worst endpoints starts at a set bit of the P3 address in ``jl2_req_pipe``
-(``p3_addr_reg[7]`` to ``[10]``). The worst paths end at the write address
-of the tag tiles with a depth of only 8, so the delay is in the load of one
-unbuffered flop output rather than in logic. The netlist was also buffered
-by the flow's ``repair_design`` with wire-load models and no placement and
-timed again at WC. It then met the clock with +571.0 ps of worst slack, the
-worst path running from ``p3_alloc_reg`` in ``jl2_req_pipe`` to an MSHR entry
-valid flag. That check is not part of ``make synth``, and the figures after
-placement are still to be measured.
+The RTL before the P3 address copies (commit 35d1fae) missed the clock in
+the default build by 1740.2 ps (TNS -10,750,445 ps). All 3000 worst
+endpoints of that build started at ``p3_addr_reg[7]`` to ``[10]`` in
+``jl2_req_pipe``, a flop output with 258 loads and 2160 ps of delay before
+any buffer. The layout build of that RTL met the clock with +572.9 ps.
 
 ``make pnr`` has not yet completed a run, so the layout figures (slack at
 both corners, core area, utilization, power and router DRC count) are not
@@ -155,7 +151,8 @@ output, ``s_apb_pready`` and ``irq`` are low during reset, when all twelve
 control outputs stay known for 2000 cycles after reset, and when
 ``s_core_req_ready`` rises and inbound credits are returned.
 
-The check passed on the layout netlist. ``s_core_req_ready`` rose 128 cycles
-after reset, at the end of the tag walk, and inbound credits were returned in
-32 cycles. The check has not yet been seen to fail on a deliberately broken
+The check passed on the layout netlist of the RTL before the request
+pipeline split and has not been rerun on the current RTL. ``s_core_req_ready``
+rose 128 cycles after reset, at the end of the tag walk, and inbound credits
+were returned in 32 cycles. The check has not yet been seen to fail on a deliberately broken
 netlist, and no top-level test of ``dv/`` has been run on the netlist.
