@@ -1,9 +1,8 @@
 # ============================================================================
-# jl2_top.sdc : jl2_top constraints, one clock at 360 MHz
+# jl2_top.sdc : constraints for jl2_top and its units, 360 MHz
 # ============================================================================
-# Times are in ps and loads in fF, the ASAP7 library units.
-
-current_design jl2_top
+# Times are in ps and loads in fF, the ASAP7 library units. No design is
+# named, so the same file serves jl2_top and every unit laid out on its own.
 
 # ============================================================================
 # Clock
@@ -27,8 +26,16 @@ set port_load         4.0
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -clock clk -max $input_delay_max  $data_inputs
-set_input_delay  -clock clk -min $input_delay_min  $data_inputs
+# Input delays are measured from the clock pin of one register of the block.
+# A neighbour's flops sit on the same clock tree, so once the tree is built
+# the input arrival includes its insertion delay at every corner. Referenced
+# to the ideal clock instead, every input fails hold by the whole insertion
+# delay (57 ps at BC, 114 ps at WC in jl2_fabric_if). Before the tree exists
+# the reference pin has an ideal arrival and nothing changes.
+set clock_reference [lindex [all_registers -clock_pins] 0]
+
+set_input_delay  -clock clk -max $input_delay_max  -reference_pin $clock_reference $data_inputs
+set_input_delay  -clock clk -min $input_delay_min  -reference_pin $clock_reference $data_inputs
 set_output_delay -clock clk -max $output_delay_max [all_outputs]
 set_output_delay -clock clk -min $output_delay_min [all_outputs]
 
