@@ -117,7 +117,9 @@ the SDC, and ``make pnr`` times the reset paths with all others.
 
 The synthesis results are listed below. They were measured by ``make synth``
 on the RTL of commit 2ad5991, which registers the P3 address in one copy per
-consumer group.
+consumer group. The later error answer of parked requests (commits 7da404b
+and a8eb70a, in ``jl2_replay_q``, ``jl2_req_decide`` and ``jl2_req_pipe``)
+has not been synthesized.
 
 ============================ ================ ================
 Figure                       default          layout
