@@ -135,8 +135,6 @@ module jl2_mshr #(
   localparam OWED_W = 7;
   localparam [31:0] COUNT_WIDE = MSHRS;
   localparam [6:0] TXN_LIMIT = COUNT_WIDE[6:0];
-  localparam [31:0] LAST_WIDE = MSHRS - 1;
-  localparam [MSHR_W-1:0] LAST_IDX = LAST_WIDE[MSHR_W-1:0];
 
   // ==========================================================================
   // Entry wires
@@ -210,28 +208,25 @@ module jl2_mshr #(
   wire ack_byp = inst_done_valid && ack_ready_set[inst_done_idx] && !(|ack_pend) &&
       !(|(ack_ready_set & ~inst_done_onehot));
 
-  // Retire, one entry per cycle
-  // Entries already waiting go before those that finish this cycle. Both
-  // picks start from index 0, which follows LAST_IDX.
+  // Retire, one entry per cycle, lowest index first
+  // Entries already waiting go before those that finish this cycle.
   wire retire_pend_any;
   wire retire_now_any;
   wire [MSHR_W-1:0] retire_pend_pick;
   wire [MSHR_W-1:0] retire_now_pick;
 
-  jl2_rr_pick #(
+  jl2_low_pick #(
       .N(MSHRS)
   ) u_retire_pend_pick (
       .pool(retire_pend),
-      .last(LAST_IDX),
       .any (retire_pend_any),
       .idx (retire_pend_pick)
   );
 
-  jl2_rr_pick #(
+  jl2_low_pick #(
       .N(MSHRS)
   ) u_retire_now_pick (
       .pool(retire_now),
-      .last(LAST_IDX),
       .any (retire_now_any),
       .idx (retire_now_pick)
   );

@@ -7,6 +7,7 @@ rtl/jl2_fabric_if.v
 rtl/jl2_fabric_in.v
 rtl/jl2_inv_queue.v
 rtl/jl2_iq_match.v
+rtl/jl2_low_pick.v
 rtl/jl2_mshr.v
 rtl/jl2_mshr_entry.v
 rtl/jl2_plru.v

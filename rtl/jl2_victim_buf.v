@@ -80,8 +80,6 @@ module jl2_victim_buf #(
   localparam LINE_BITS = `JL2_LINE_BITS;
   localparam [31:0] COUNT_WIDE = VICTIMS;
   localparam [5:0] TXN_LIMIT = COUNT_WIDE[5:0];
-  localparam [31:0] LAST_WIDE = VICTIMS - 1;
-  localparam [VIC_W-1:0] LAST_IDX = LAST_WIDE[VIC_W-1:0];
 
   // ==========================================================================
   // State helpers
@@ -167,11 +165,10 @@ module jl2_victim_buf #(
   wire free_pick_vld;
   wire [VIC_W-1:0] free_pick;
 
-  jl2_rr_pick #(
+  jl2_low_pick #(
       .N(VICTIMS)
   ) u_free_pick (
       .pool(free_pend),
-      .last(LAST_IDX),
       .any (free_pick_vld),
       .idx (free_pick)
   );
