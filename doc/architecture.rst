@@ -74,12 +74,17 @@ Tag array               jl2_tag_array     Core and snoop tag copies, tag-clearin
 Data array              jl2_data_ctrl     Four data banks, data write buffer
 MSHR file               jl2_mshr,         Miss entries, target bookkeeping, way reservation,
                         jl2_mshr_entry,   fill buffer, CompAck and LR hold, round-robin
-                        jl2_rr_pick       picks of the request, CompAck and install candidates
+                        jl2_rr_pick,      picks of the request, CompAck and install
+                        jl2_low_pick      candidates, retire in index order
 Victim buffer           jl2_victim_buf,   Lines on their way to the home, snoop answers for
-                        jl2_rr_pick       them, CLEAN data beats
+                        jl2_rr_pick,      them, CLEAN data beats
+                        jl2_low_pick
 Snoop engine            jl2_snoop         Snoop queue, lookup, direct answers, snoop ops,
                                           snoop data slots
-Invalidation queue      jl2_inv_queue     Queued SnpInv lines, fence marks, ageing
+Invalidation queue      jl2_inv_queue,    Queued SnpInv lines, fence marks, ageing. The
+                        jl2_iq_match      line compare against the queue is one module,
+                                          used by the pipeline, MSHR file and fabric
+                                          interface
 Fabric interface        jl2_fabric_if,    Outbound links, credits, send-time queue check and
                         jl2_fabric_in     arbitration (jl2_fabric_if), inbound credits,
                                           registers, response queue and routing
