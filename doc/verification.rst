@@ -365,53 +365,106 @@ Retire bound     A copy of jl2_retire_chk with the bound set to 3       3 of 3
                                                                         seeds
 ================ ====================================================== =========
 
-``make formal`` reads the harness once with Yosys, then runs the jobs of
-``dv/formal/jl2_fv.sby`` one after another, each limited to 540 s (pdr jobs
-to 480 s), and prints one result line per property. A property is proved by
-k-induction (smtbmc with yices) or by abc pdr. A bounded result means that
-no failure exists within that many cycles after reset, which is not a
-proof. The results below were recorded on an 8-core host with a load
-average near 40. The induction jobs of single ownership, dirty data and the
-retire bound were limited to 480 s, elaboration included.
+The inductions of single ownership and dirty data also carry the harness
+invariants listed below. They relate the directory of the harness home to
+the line state of each cache (the state used by single ownership) and to the
+helper register of dirty data. Each is an immediate assertion in
+``jl2_fv_top.sv``, checked on its own by the BMC job ``inv_bmc`` and in
+every cycle of the random run of the harness.
 
-================ ============================ ====================== =====================
-Property         k-induction                  abc pdr                Result
-================ ============================ ====================== =====================
-Single ownership Base case passed to depth    Did not run, the AIGER Bounded to depth 20
-                 20, induction undecided at   export stopped on x
-                 length 11 when time ran out  bits
-Dirty data once  Base case passed to depth    Did not run, same      Bounded to depth 23
-                 23, induction undecided at   export error
-                 length 11
-Queued silence   Proved, depth 6 (the         Not needed             Proved
-                 induction holds at length 3)
-Retire bound     Base case passed to depth    Not run                Bounded to depth 28
-                 28, induction undecided at
+================ ==========================================================
+Invariant        Statement
+================ ==========================================================
+i_home_bounded   Every queue of the harness home holds no more than its
+                 depth together with the credits it has lent, the home holds
+                 no more credits than each link has, and each line is in a
+                 defined phase
+i_directory      Per line, at most one cache is listed as owner
+i_copy_listed    A cache holds an E, O or M copy only while the home lists
+                 it as owner, an S copy only while the home lists it, and an
+                 E or M copy only while the other cache is not listed
+i_dirty_listed   A cache holds dirty data, in its tags or a victim entry,
+                 only while the home lists it as owner
+i_stale_held     Memory is stale only while a cache holds dirty data or the
+                 home still serves the line (a transaction or a queued
+                 message)
+================ ==========================================================
+
+``make formal`` reads the harness once with Yosys, then runs the jobs of
+``dv/formal/jl2_fv.sby`` one after another and prints one result line per
+property and harness check (``dv/formal/results.sh``). Induction, BMC and
+cover jobs are limited to 540 s and pdr jobs to 1,200 s. A property is
+proved by k-induction (smtbmc with yices, depth 40) or by abc pdr. A bounded
+result means that no failure exists within that many cycles after reset,
+which is not a proof.
+
+The AIGER export of the pdr jobs used to stop on x bits. They come from the
+30 ``$shiftx`` cells that Yosys builds for variable part selects that can
+point past their vector (in ``jl2_mshr.v``, ``jl2_req_lookup.v`` and
+``jl2_amo_alu.v``, as named by the source attributes of the cells). The x
+bits appear only when those cells are mapped to gates, which sby does after
+the job script, so the ``setundef -anyseq`` of the script found none.
+Mapping every other cell type leaves no x bit. The pdr jobs now map the
+design to gates within the script (``opt -full``, ``techmap``, ``opt
+-fast``) and then run ``setundef -anyseq``, so each of those bits becomes a
+free value in every cycle. A free value allows every behaviour that an x
+allows, so a pdr pass would hold for the RTL, while a pdr failure trace
+would have to be checked against the RTL. The induction jobs are read
+without this step.
+
+The results below were measured on the 8-core host at load averages of 15
+to 25, with the jobs run one at a time as ``make formal`` runs them, and
+printed by ``dv/formal/results.sh``. The cover job and the home-rule job were
+not rerun for these figures.
+
+================ ============================= ====================== =====================
+Property         k-induction                   abc pdr                Result
+================ ============================= ====================== =====================
+Single ownership Base case passed to depth     Ran, no result after   Bounded to depth 23
+                 23, induction undecided at    1,200 s (frame 11)
+                 length 11 when time ran out
+Dirty data once  Base case passed to depth     DIRTY_PDR              Bounded to depth 23
+                 23, induction undecided at
                  length 12
-================ ============================ ====================== =====================
+Queued silence   QUEUED_IND                    Not needed             QUEUED_RESULT
+Retire bound     Base case passed to depth     RETIRE_PDR             Bounded to depth 32
+                 32, induction undecided at
+                 length 13
+================ ============================= ====================== =====================
+
+The inductions of single ownership and dirty data ran with the invariants
+i_directory to i_stale_held. The invariant i_home_bounded was added after
+them. The harness invariants passed ``inv_bmc`` to depth INV_DEPTH, when its
+time ran out.
 
 The first grant reaches a cache about 12 cycles after reset, so a depth of
-20 to 28 covers one or two transactions per line with their snoops. The
+23 to 32 covers one or two transactions per line with their snoops. The
 retire bound counts 133 cycles, so no violation of it can appear within
-that depth, and its bounded result checks nothing beyond the counter.
-Single ownership and dirty data need invariants over the MSHR, victim,
-snoop queue and pipeline state to become inductive, and those were not
-written. The second attempt with abc pdr did not start, because the AIGER
-export found x bits that ``setundef -anyseq`` in the job script did not
-remove, so the induction above is the only attempt that ran. The pdr jobs of dirty
-data and the retire bound were not started in the recorded run, so the
-results script lists those two properties as missing. The harness check of
-the home rules ran without a failure to depth 21, when its time ran out.
+that depth, and its bounded result checks nothing beyond the counter. To
+see why the inductions do not close, single ownership was also run with
+the invariants at depth 2, where the induction fails within a minute. The
+first counterexample started from a home with three requests in a queue of
+two, which i_home_bounded now excludes. The second starts from a state that
+no run reaches: cache 0 holds line B in M and the home lists it as owner
+with nothing queued for the line, and in the next cycle the line leaves the
+tags with no victim entry and no message for it. Ruling that
+out needs invariants over the request pipeline stages that evict or
+invalidate a line, and the harness names none of them, so the two
+inductions stay undecided. The retire bound would need invariants that
+relate the wait counter to the MSHR phases and to everything an MSHR waits
+for, and none were written.
 
-The cover job reached an accepted core request (step 6), a core response
-(step 8), a fabric request (step 10) and a grant beat (step 13) before its
-540 s ran out at step 24. An M grant, a memory write, a queued invalidation
-and dirty snoop data were not reached in that time. An earlier and longer
-run of the same covers reached the queued invalidation at step 26. The
-random run of the harness (``make formal-sim``, ten seeds of 20,000
-cycles) passed every seed with about 1,250 fabric requests and 230 memory
-writes each. Its longest retire wait was 70 counted cycles, against the
-bound of 133.
+In the run recorded before these figures, the cover job reached an accepted core request (step 6), a core
+response (step 8), a fabric request (step 10) and a grant beat (step 13)
+before its 540 s ran out at step 24. An M grant, a memory write, a queued
+invalidation and dirty snoop data were not reached in that time. An
+earlier and longer run of the same covers reached the queued invalidation
+at step 26. The harness check of the home rules ran without a failure to
+depth 21 in that run. The random run of the harness (``make formal-sim``,
+ten seeds of 20,000 cycles) passed every seed with the invariants
+i_directory to i_stale_held checked in every cycle, with 1,248 to 1,298
+fabric requests and 221 to 245 memory writes per seed. Its longest retire
+wait was 70 counted cycles, against the bound of 133.
 
 The same properties run in simulation as listed below.
 
@@ -677,52 +730,78 @@ register-file tiles. The data banks and, from 128 sets, the tag copies use
 128-deep tiles, the tag copies of 64 sets use 64-deep tiles, and the replay
 queue data and, at 32 MSHRs, the fill buffers use 32-deep tiles. The build
 sets64 (CAPACITY 65536, WAYS 16, MSHRS 32) holds 64-deep and 32-deep tiles,
-and ram_tiles uses its cache 0 only.
+and ram_tiles uses its cache 0 only. The replay queue data has 16 rows, so
+only the fill buffers at 32 MSHRs (builds sets64 and large) reach the upper
+half of a 32-deep tile. For this reason ram_tiles opens one load miss per
+MSHR at once before it writes the sets.
 
-================ ============================================== ========================
-Test             Shows                                          Build (seeds)
-================ ============================================== ========================
-maint_rand       CLEAN and INVAL mixed into loads, stores,      four (2), and in make
-                                                                regress four (1), four
-                                                                (3 to 6, 3000 ops)
-                 AMOs, LR/SC, PREFETCH_W and FENCE from four
-                 caches on few lines with backpressure on
-                 every link, each CLEAN and INVAL checked as
-                 described below
-maint_victim     CLEAN and INVAL of a dirty line in the victim  two (1)
-                 buffer wait for the entry to free
-maint_mshr       CLEAN and INVAL wait behind an open miss of    two (1)
-                 the line (load, store or AMO)
-maint_queued     CLEAN and INVAL of a line whose SnpInv is      two (1 2)
-                 queued regain it by ReadUnique after the apply
-maint_pinned     CLEAN and INVAL of a line pinned by an         one (1)
-                 earlier CLEAN whose data has no credit
-maint_cross      CLEAN and INVAL crossed by a SnpInv or a       two (1 2)
-                 SnpShared, forced by holding the Writeback
-                 at the home and at random delays
-err_ovf          CRD_OVF on each outbound link and IN_OVF on    one (1)
-                 s_snp in ERR_STATUS, ERR_INFO, ERR_ADDR and
-                 irq, a later error keeping the capture
-err_mshr_targets A grant in S to a ReadUnique or an Upgrade     one (1)
-                 answers every merged target ERROR, one
-                 CompAck, BAD_STATE captured
-lr_hold_expire   CompAck after an LR grant waits 64 cycles,     two (1)
-                 another cache's store waits for it, an SC or
-                 a plain miss releases it at once
-install_age      Installs win P0 against waiting snoop ops      one (1)
-                 while SnpShared streams and core responses
-                 stall, counted by jl2_arb_cnt_chk, the snoop
-                 bound held
-apb_first_cycle  APB read and write with the setup or the       one (1)
-                 access phase in the first cycle after reset
-ram_tiles        Every set and way written and read back as     one (1), and in
-                 hits, on 128-deep, 64-deep and 32-deep tiles   make regress sets64
-                                                                (1), large (1)
-================ ============================================== ========================
+================= ============================================== ========================
+Test              Shows                                          Build (seeds)
+================= ============================================== ========================
+maint_rand        CLEAN and INVAL mixed into loads, stores,      four (2), and in make
+                                                                 regress four (1), four
+                                                                 (3 to 6, 3000 ops)
+                  AMOs, LR/SC, PREFETCH_W and FENCE from four
+                  caches on few lines with backpressure on
+                  every link, each CLEAN and INVAL checked as
+                  described below
+maint_victim      CLEAN and INVAL of a dirty line in the victim  two (1)
+                  buffer wait for the entry to free
+maint_mshr        CLEAN and INVAL wait behind an open miss of    two (1)
+                  the line (load, store or AMO)
+maint_queued      CLEAN and INVAL of a line whose SnpInv is      two (1 2)
+                  queued regain it by ReadUnique after the apply
+maint_pinned      CLEAN and INVAL of a line pinned by an         one (1)
+                  earlier CLEAN whose data has no credit
+maint_cross       CLEAN and INVAL crossed by a SnpInv or a       two (1 2)
+                  SnpShared, forced by holding the Writeback
+                  at the home and at random delays. Memory
+                  holds the Writeback data after a SnpShared,
+                  and after a SnpInv only when the data left
+                  in state M. The other cache's INVAL then
+                  leaves memory as the reference model
+maint_pinned_miss A LOAD or STORE of cache 0 meets its own     two (1)
+                  CLEAN while the Writeback waits at the home
+                  and a SnpInv or SnpShared has crossed it. No
+                  request leaves before the Writeback data
+err_ovf           CRD_OVF on each outbound link and IN_OVF on    one (1)
+                  s_snp in ERR_STATUS, ERR_INFO, ERR_ADDR and
+                  irq, a later error keeping the capture
+err_mshr_targets  A grant in S to a ReadUnique or an Upgrade     one (1)
+                  answers every merged target ERROR, one
+                  CompAck, BAD_STATE captured
+err_upg_lost      Both sharers INVAL at once and the home        two (1)
+                  grants the loser's Upgrade without data. The
+                  loser answers ERROR, sends one CompAck and
+                  captures UPG_LOST, and the line then misses
+                  again
+lr_hold_expire    CompAck after an LR grant waits 64 cycles,     two (1)
+                  also after the UpgradeGrant of an LR on an S
+                  line, another cache's store waits for it, an
+                  SC or a plain miss releases it at once
+lr_hold_merged    An LR merged behind a store or load miss of    two (1)
+                  its line gets no CompAck hold, a prompt SC
+                  succeeds when no other cache stores, and
+                  memory ends as the reference model
+install_age       Installs win P0 against waiting snoop ops      one (1)
+                  while SnpShared streams and core responses
+                  stall, counted by jl2_arb_cnt_chk, the snoop
+                  bound held
+apb_first_cycle   APB read and write with the setup or the       one (1)
+                  access phase in the first cycle after reset
+ram_tiles         Every set and way written and read back as     one (1), sets64 (1),
+                  hits, and one load miss per MSHR with all      and in make regress
+                  MSHRs busy, on 128-deep, 64-deep and 32-deep   large (1)
+                  tiles
+================= ============================================== ========================
 
 The test err_mshr_targets fails today, because the merged targets of an MSHR
 in error start a new miss and answer OKAY. It is listed in
-``dv/tests/known_failures.txt``. In install_age the snoop stream reaches
+``dv/tests/known_failures.txt``. The home model
+sends the grant in S of err_mshr_targets and the UpgradeGrant of
+err_upg_lost once on request of the test (``bad_grant`` and ``lost_grant``
+in ``dv/tb/jl2_tb_pkg.sv``), and leaves its directory without a holder
+after the refused UpgradeGrant. In install_age the snoop stream reaches
 about 0.6 snoop ops per cycle, because eight snoop credits cover the round
 trip of a snoop, so the installs are also held back by core response
 backpressure until they age.
@@ -736,8 +815,12 @@ until the check. Other requests can change the line legally in that window,
 so operations on busy lines are counted as skipped. One operation in ten is
 made quiet on purpose: its worker claims the line, waits until no request
 on it is open, optionally stores or loads it from its own or another cache,
-and issues the operation while the other workers keep off the line. A
-quiet operation must leave the line as listed below, and the home memory
+and issues the operation while the other workers keep off the line. An
+operation that finds its line gone sends ReadUnique or Upgrade first, and an
+eviction of the line by the same cache can reach the home before that
+request, so only the Writebacks and EvictCleans after the operation's last
+ReadUnique or Upgrade are counted as its own. A quiet operation must leave
+the line as listed below, and the home memory
 must hold, per word, a write that no other write is known to follow in the
 reference model. A CLEAN on a claimed line is then loaded again, which must
 hit and return the memory value.
@@ -759,6 +842,33 @@ checked against the reference model with every cache holding it in I.
 
 Tests of each cover point are not yet written.
 
+The tests below reset the cache while its queues are in use and check the
+timing and order of requests around a miss. They are in
+``dv/tests/tests_reset.svh`` and ``dv/tests/tests_hit.svh`` and run on the
+build one with the seeds of ``dv/tests/reset.list``.
+
+================ ============================================== ========================
+Test             Shows                                          Build (seeds)
+================ ============================================== ========================
+reset_busy       Reset of 1 to 6 cycles while MSHRs, victim     one (1 2)
+                 slots, CLEAN pins, parked requests and
+                 response slots are in use. Requests queued
+                 during reset are taken from the first ready
+                 cycle, each line sends one request after
+                 reset, a CLEAN sends one Writeback with
+                 retain, and STATUS reads idle once quiet
+reset_status     After such a reset every STATUS count reads 0  one (1)
+                 during the walk, and READY and IDLE are set
+                 when it ends
+hit_beside_miss  Load hits within 5 cycles of acceptance during one (1)
+                 an LR CompAck hold and a CLEAN waiting for
+                 WbAck, and within 14 cycles while a miss
+                 drains eight targets
+compack_targets  Stores and loads accepted during a miss are    one (1 2)
+                 performed before its CompAck, so a snoop held
+                 at the home until the CompAck finds every store
+================ ============================================== ========================
+
 8.1 Message passing and loaded queues
 -------------------------------------
 
@@ -769,17 +879,22 @@ reader first loads a until it returns *i* - 1, so it holds a in S. The
 writer then stores a = *i*, issues a FENCE in fence_mp, and stores b = *i*
 to a line that it owns in M and that the reader has never held. The
 reader's load of b is sent at once, and the home holds its snoop of the
-writer until b has been stored. The load therefore misses and returns the
-new b while the SnpInv of a may still wait in the reader's queue. The reader
-loads a after the b data, behind a FENCE in fence_mp. A quarter of the
-fence_mp iterations race load b against the writer instead and leave it open
-across the FENCE. Hits stream on the reader throughout, so that queued
-entries are not applied in idle slots.
+writer for b until b has been stored. The load therefore misses and returns
+the new b while the SnpInv of a may still wait in the reader's queue. The
+reader loads a after the b data, behind a FENCE in fence_mp. A quarter of
+the fence_mp iterations race load b against the writer instead and leave it
+open across the FENCE. Ten hits stay outstanding on the reader throughout,
+so that queued entries are not applied in idle slots.
+
+The home holds only the snoops of b that go to the writer. A store of b
+that misses then still invalidates the reader, and the pair cannot deadlock
+in the testbench. The writer takes its first b in M just before its pair
+starts, because the b lines of the first pair evict a line taken earlier.
 
 Core response stalls (5 % of cycles), credit holds (10 %) and link delays
 of up to one cycle with 5 % stalls are on. Longer delays or more response
 stalls let nearly every entry be applied before the reader sees the new b,
-because the path from the SnpInv of a to the load of a is about 50 cycles
+because the path from the SnpInv of a to the load of a is about 60 cycles
 against the 64-cycle promotion. Whether a FENCE or a load of a found a in
 the queue is read from the queue mirror that ``jl2_sys_iq_chk`` keeps for
 the ownership check. A reordering is a new b followed by an older a. When a
@@ -797,37 +912,62 @@ IQ_DEPTH   fence_mp                                        fence_mp_nofence
 
 At IQ_DEPTH 1 every queued entry fills the queue and moves above core
 requests (interface specification, section 7.1), so it is applied before
-the reader can receive the new b. With all stress off, no load of a found a
-queued in 600 iterations at IQ_DEPTH 1, so no reordering is required there.
+the reader can receive the new b, and no reordering is required there.
 
-With ``+IQ_LOAD`` the random tests rand_2c and rand_4c run on a pool of at
-most ten lines, which every cache loads and stores at random while it
-streams hits on the same lines. The test prints the peak occupancy of each
-queue, from the same mirror, and the stale reads counted by the reference
-model. It fails when no queue reached IQ_DEPTH, or the number of lines the
-tags can hold when that is smaller, because a queued line stays in the tags
+Each test prints, per reader, the iterations, the loads of b that returned
+the new value, the times a entered the queue, the FENCEs and loads of a
+that found a queued, the stale loads of a and the reorderings, then the
+queue peak and the queue occupancy at each FENCE acceptance of that cache.
+With ``+FILLS=n`` the writer also stores n lines that the reader holds in
+S together with a, so that up to seven entries are queued with a.
+
+With ``+IQ_LOAD`` the random tests rand_2c and rand_4c run on a pool of up
+to 16 lines, fewer when the tags cannot hold them beside one hit line per
+cache. Every cache streams loads, two in three to a line of its own in set 0
+and one in three to the pool, so it holds most pool lines in S while its
+pipeline stays busy. One random operation in ten is a burst that stores to
+every pool line at once. Request gaps and core response stalls are off and
+the home answers after a fixed two cycles, so the SnpInvs of one burst
+reach the other caches within a few cycles. The test prints the peak
+occupancy of each queue, from the same mirror, and the stale reads counted
+by the reference model. It fails when no queue reached IQ_DEPTH, or the
+pool size when that is smaller, because a queued line stays in the tags
 until its apply. With IQ_DEPTH 0 it fails when any entry or stale read was
-seen. In build two, seed 1, the queues peaked at 4 of 8 entries with no
-stale read, so the mode fails and is listed as a known failure until its
-traffic keeps the queues loaded.
+seen.
 
 The CI runs are listed in ``dv/tests/fence.list``, and longer runs for
 ``make regress`` in ``dv/tests/fence_long.list``. The runs below were made
-with the testbench of build two compiled without C++ optimization, seed 1,
-1000 iterations per pair.
+with the default testbench builds, 1000 iterations per pair. The figures of
+both pairs are added up.
 
-================ ================================================================
-Test             Printed figures
-================ ================================================================
-fence_mp         2000 iterations, 1647 new b (503 early), a queued 2000 times,
-                 712 FENCEs found a queued, 0 reads of a found it, 0 reorderings
-================ ================================================================
+================ ====== ==== ========== ======= ============ ============ ===========
+Test             Build  Seed Iterations New b   FENCEs with  Loads of a   Reorderings
+                                                a queued     with a
+                                                             queued
+================ ====== ==== ========== ======= ============ ============ ===========
+fence_mp         two    1    2000       1651    733          0            0
+fence_mp         two    2    2000       1643    718          0            0
+fence_mp_nofence two    1    2000       2000    none issued  457          400
+fence_mp_nofence two    2    2000       2000    none issued  488          429
+================ ====== ==== ========== ======= ============ ============ ===========
 
-Seed 2 of fence_mp_nofence stalls a request of cache 1 and is listed as a
-known failure. A FENCE that responds without waiting for its marked entries
-(mutant 31 of ``dv/mutants/mutants.tsv``) survives fence_mp with the same
-figures, so the marked entry appears to be applied before any later request
-in every run so far.
+The loaded-queue runs gave the figures below.
+
+================ ====== ==== ============ ============= ============
+Test             Build  Seed Queue peak   Times full    Stale reads
+================ ====== ==== ============ ============= ============
+rand_2c          two    1    8 of 8       3             0
+================ ====== ==== ============ ============= ============
+
+A FENCE that responds without waiting for its marked entries (mutant 31 of
+``dv/mutants/mutants.tsv``) still survives fence_mp. A FENCE of the reader
+waits for the responses of the ten hits outstanding before it, and the
+marked entries are applied in the idle slots of that wait. With six fill
+lines (``+FILLS=6``, 150 iterations per pair, no response stalls) 36 FENCEs
+of the reader were accepted with seven entries queued, and the mutant still
+survived. With fewer hits outstanding the entries are applied before the
+FENCE is accepted. A test that keeps the pipeline busy with snoop ops
+across the FENCE is needed and not yet written.
 
 9 Cover points
 ==============
@@ -910,6 +1050,10 @@ Target             Runs
 ``make regress``   Builds the configurations named in ``dv/tests/*_long.list``
                    and runs their seeds, three at a time (REGRESS_JOBS),
                    outside CI. The results go to ``build/regress``
+``make eqy``       Applies each mutant row of ``dv/formal/eqy/rows.list`` to
+                   a copy of the RTL and proves its unit equivalent to the
+                   unit of the sources with eqy, at the parameters of every
+                   shipped build, outside CI. Fails unless every proof passes
 ================== ============================================================
 
 The random tests of several caches run in both places, as listed below
@@ -1022,10 +1166,9 @@ error paths              (``jl2_mshr_entry``, ``jl2_mshr``) and victim
                          buffer data timing against a late WbAck need the
                          error injection tests of the later lists.
 Inbound error types      IN_OVF and BAD_STATE are injected by err_ovf and
-(``jl2_fabric_if``)      err_mshr_targets of ``dv/tests/maint.list``. No
-                         test injects UPG_LOST. A new test that sends an
-                         UpgradeGrant for a line already taken by a SnpInv
-                         would reach it.
+(``jl2_fabric_if``)      err_mshr_targets of ``dv/tests/maint.list``.
+                         UPG_LOST is injected by err_upg_lost, which was
+                         added after this run.
 Invalidation queue       The fence mark path needs a queued entry on a
 marking                  multi-cache build (fence_mp on two).
 ======================== ===================================================
@@ -1131,15 +1274,38 @@ the wall-clock limit. Rows 3 and 14 lost their lines when the victim-buffer
 pick moved into ``jl2_rr_pick`` and the P2 victim validity moved to the
 PLRU, so they keep the result "gone" and are not run.
 
-The last run of ``make mutants`` gave the results below.
+A survivor that no test from the specification can catch is given to
+``make eqy`` (``dv/formal/eqy/``), listed in ``dv/formal/eqy/rows.list``
+with the unit that holds its line. The target applies the row to a copy of
+``rtl/``, elaborates ``jl2_top`` with the parameters of each shipped build
+(default, small, large, layout and formal) and proves with eqy that the
+unit below it equals the same unit of the sources, with the RAM macros as
+black boxes. A row counts as equivalent only when eqy ends with PASS in all
+five builds. Rows recorded as "equivalent" are not run by ``make mutants``.
 
-========= ===== ===================================================================
-Result    Rows  Row numbers
-========= ===== ===================================================================
-Killed    36    1, 2, 4, 5, 6, 7, 8, 9, 11, 12, 13, 16, 17, 18, 20, 22, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 45, 46, 50, 51, 52, 53, 54, 55
-Survived  14    10, 15, 19, 21, 23, 24, 25, 26, 29, 31, 39, 40, 44, 47
-Gone      2     3, 14
-========= ===== ===================================================================
+The results below come from the last run of ``make mutants``, except rows
+19, 21, 23, 24 and 26, which were run afterwards on their own with
+``dv/mutants/run.sh`` against the tests now in their rows, or proved by
+``make eqy``.
+
+========== ===== ===================================================================
+Result     Rows  Row numbers
+========== ===== ===================================================================
+Killed     36    1, 2, 4, 5, 6, 7, 8, 9, 11, 12, 13, 16, 17, 18, 20, 22, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 45, 46, 50, 51, 52, 53, 54, 55
+Equivalent 2     24, 26
+Survived   12    10, 15, 19, 21, 23, 25, 29, 31, 39, 40, 44, 47
+Gone       2     3, 14
+========== ===== ===================================================================
+
+The rows proved equivalent by ``make eqy`` are listed below. Each keeps the
+test it was last run against, which it survives.
+
+====== =============== ==================================================
+Row    Unit            Change
+====== =============== ==================================================
+24     jl2_core_if     Reset value of a response-slot flag
+26     jl2_plru        Direction of the PLRU reset walk
+====== =============== ==================================================
 
 The survivors are explained below. None has a test or an equivalence proof
 yet, so each stands in the known issues of the README.
@@ -1151,21 +1317,32 @@ Row    Reason it survives
 , 25   unchanged design, so it cannot judge these rows until that fault is
        fixed. Row 41 is killed by the same test for the same reason, so its
        kill shows nothing either.
-19, 23 Reset values of a replay flag, a CLEAN pin and a response slot count.
-, 24   Each register is rewritten before its first use after reset in every
-       test, so these may be equivalent. Not proved.
-21     The MSHR drain flag is ORed over all entries, so requests wait for an
-       unrelated drain. Only the timing changes, and no test measures it.
-26     The reset walk of the PLRU bits runs downward and stops after two
-       sets. The other sets keep their power-up bits, which still form a
-       valid tree, and the replacement order after reset is not specified.
+19     Reset value of a replay-queue flag. It survives ``reset_busy``,
+       ``reset_status``, ``reset_mid`` and ``reset_first``. Its eqy proof
+       has not yet been run in all five builds.
+21     The MSHR drain flag is ORed over all entries. It survives
+       ``hit_beside_miss`` (hits beside an LR hold, a pending CLEAN and a
+       drain, with the same latencies as the unchanged design) and
+       ``compack_targets``, and on seed 1 it also passes 31 other tests of
+       the build one and 22 of the build two, among them ``rand_2c``,
+       ``sys_store_merge_rs`` and ``sys_three_targets``. It fails only
+       ``rand_2c +IQ_LOAD``, which is a listed known failure for the same
+       reason (the queue is not filled). eqy cannot prove it at the unit,
+       because ``lk_drain`` is an output of ``jl2_mshr``.
+23     Reset value of the CLEAN flag of each MSHR. It survives
+       ``reset_busy``, ``reset_status``, ``compack_targets``, ``reset_mid``
+       and ``reset_first``. eqy finds the unit different only at its
+       ``lookup_clean`` output, which is read together with an MSHR line
+       match. Whether every MSHR that can match has been allocated since
+       reset is a property of the whole design, which eqy does not prove.
 29     The invalidation queue ages downward, so entries are promoted almost
-       at once. Only the time an entry stays queued changes. The loaded-queue
-       mode of the random test is meant to catch it but does not fill the
-       queue yet.
+       at once. Only the time an entry stays queued changes, and rand_2c on
+       tiny does not measure it. fence_mp_nofence, which needs an entry to
+       stay queued, has not been run against this row.
 31     A FENCE that does not wait for its marked entries. The marked entries
-       are applied urgently ahead of the reader's next load in every run of
-       ``fence_mp``, so the wait is not seen at the ports.
+       are applied in the idle slots while the FENCE waits for the earlier
+       hits to respond, even with seven entries queued (section 8.1), so
+       the wait is not seen at the ports.
 39, 40 The LR CompAck hold limit. The hold in ``lr_hold_expire`` ends by
        another path, so the test does not see the limit.
 44     The 32-deep macro tiles. ``ram_tiles`` on the large build is needed,
