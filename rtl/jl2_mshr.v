@@ -135,8 +135,6 @@ module jl2_mshr #(
   localparam OWED_W = 7;
   localparam [31:0] COUNT_WIDE = MSHRS;
   localparam [6:0] TXN_LIMIT = COUNT_WIDE[6:0];
-  localparam [31:0] LAST_WIDE = MSHRS - 1;
-  localparam [MSHR_W-1:0] LAST_IDX = LAST_WIDE[MSHR_W-1:0];
 
   // ==========================================================================
   // Entry wires
@@ -210,28 +208,25 @@ module jl2_mshr #(
   wire ack_byp = inst_done_valid && ack_ready_set[inst_done_idx] && !(|ack_pend) &&
       !(|(ack_ready_set & ~inst_done_onehot));
 
-  // Retire, one entry per cycle
-  // Entries already waiting go before those that finish this cycle. Both
-  // picks start from index 0, which follows LAST_IDX.
+  // Retire, one entry per cycle, lowest index first
+  // Entries already waiting go before those that finish this cycle.
   wire retire_pend_any;
   wire retire_now_any;
   wire [MSHR_W-1:0] retire_pend_pick;
   wire [MSHR_W-1:0] retire_now_pick;
 
-  jl2_rr_pick #(
+  jl2_low_pick #(
       .N(MSHRS)
   ) u_retire_pend_pick (
       .pool(retire_pend),
-      .last(LAST_IDX),
       .any (retire_pend_any),
       .idx (retire_pend_pick)
   );
 
-  jl2_rr_pick #(
+  jl2_low_pick #(
       .N(MSHRS)
   ) u_retire_now_pick (
       .pool(retire_now),
-      .last(LAST_IDX),
       .any (retire_now_any),
       .idx (retire_now_pick)
   );
@@ -461,26 +456,49 @@ module jl2_mshr #(
   // of that cycle, and registered, which keeps the line compare off the
   // bypass select. The check is conservative, because an entry that leaves
   // in the P2 cycle still blocks for one cycle.
-  function queued;
-    input [LINE_W-1:0] line;
-    integer k;
-    begin
-      queued = 1'b0;
-      for (k = 0; k < IQD; k = k + 1) begin
-        if (iq_valid_vec[k] && (iq_line_flat[k*LINE_W+:LINE_W] == line)) queued = 1'b1;
-      end
-    end
-  endfunction
+  wire lk_queued;
+  wire req_cand_queued;
+  wire ack_cand_queued;
+
+  jl2_iq_match #(
+      .LINE_W(LINE_W),
+      .IQD   (IQD)
+  ) u_lk_queued (
+      .line     (lk_line),
+      .valid_vec(iq_valid_vec),
+      .line_flat(iq_line_flat),
+      .hit      (lk_queued)
+  );
+
+  jl2_iq_match #(
+      .LINE_W(LINE_W),
+      .IQD   (IQD)
+  ) u_req_queued (
+      .line     (line_flat[req_cand_reg*LINE_W+:LINE_W]),
+      .valid_vec(iq_valid_vec),
+      .line_flat(iq_line_flat),
+      .hit      (req_cand_queued)
+  );
+
+  jl2_iq_match #(
+      .LINE_W(LINE_W),
+      .IQD   (IQD)
+  ) u_ack_queued (
+      .line     (line_flat[ack_cand_reg*LINE_W+:LINE_W]),
+      .valid_vec(iq_valid_vec),
+      .line_flat(iq_line_flat),
+      .hit      (ack_cand_queued)
+  );
 
   reg byp_queued_reg;
 
   always @(posedge clk) begin
     if (!rst_n) byp_queued_reg <= 1'b0;
-    else byp_queued_reg <= queued(lk_line) || (iq_push_valid && (iq_push_line == lk_line));
+    else byp_queued_reg <= lk_queued || (iq_push_valid && (iq_push_line == lk_line));
   end
 
-  assign req_queued = req_byp ? byp_queued_reg : queued(line_flat[req_cand_reg*LINE_W+:LINE_W]);
-  assign ack_queued = ack_byp ? byp_queued_reg : queued(line_flat[ack_cand_reg*LINE_W+:LINE_W]);
+  assign req_queued = req_byp ? byp_queued_reg : req_cand_queued;
+  assign ack_queued = ack_byp ? byp_queued_reg : ack_cand_queued;
 
   // Fabric request
   assign req_valid = req_live || req_byp;
