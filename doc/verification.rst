@@ -423,11 +423,11 @@ Property         k-induction                   abc pdr                Result
 Single ownership Base case passed to depth     Ran, no result after   Bounded to depth 23
                  23, induction undecided at    1,200 s (frame 11)
                  length 11 when time ran out
-Dirty data once  Base case passed to depth     DIRTY_PDR              Bounded to depth 23
+Dirty data once  Base case passed to depth     Not finished when     Bounded to depth 23
                  23, induction undecided at
                  length 12
 Queued silence   QUEUED_IND                    Not needed             QUEUED_RESULT
-Retire bound     Base case passed to depth     RETIRE_PDR             Bounded to depth 32
+Retire bound     Base case passed to depth     Not finished when    Bounded to depth 32
                  32, induction undecided at
                  length 13
 ================ ============================= ====================== =====================
@@ -1029,78 +1029,69 @@ from 396,539 states to 126,990.
 11.2 Coverage
 -------------
 
-``make coverage`` was run once with ``COV_CONFIGS="one small"``, on the RTL
-and test lists of commit 77de1f5, because the coverage builds of the
-multi-cache configurations had not finished compiling on the loaded host
-(one of them was stopped once by the out-of-memory killer). The figures
-below therefore cover the 80 runs of the test lists on the builds one and
-small, all of which passed. They do not cover the system tests, the review
-tests on two and four caches, or the lists added later
-(``dv/tests/maint.list``, ``param.list`` and the fence tests). The RTL has
-changed since that commit, so a full run of ``make coverage`` is still
-needed for figures of the current design.
+``make coverage COV_JOBS=2 COV_CONFIGS="one two small tiny"`` was run on the
+RTL of commit 35d1fae, after the snoop lookup covergroup had been bound to
+``jl2_snoop_lookup``. It had been bound to ``jl2_snoop``, which no longer
+holds the lookup signals, so Verilator had connected it to undriven
+implicit nets and its earlier figures were meaningless. The builds four,
+large, sets64, sets4k and iq1 were left out to fit the coverage builds into
+the time on the loaded host. The run covered 147 runs of the test lists, of
+which 141 passed and six failed, all six listed in
+``dv/tests/known_failures.txt``. Four of the failures (fence_mp_nofence on
+two and small, fence_mp seed 2 on two) stop on an assertion and leave no
+coverage data, so they are named by the script and left out of the
+figures.
 
 ============== ===================== ======== =========
 Measure        Covered               Figure   Target
 ============== ===================== ======== =========
-RTL lines      2,097 of 2,189        95.8%    90%
-RTL branches   755 of 820            92.1%    90%
-Cover points   91 of 132 bins hit
+RTL lines      2,203 of 2,224        99.1%    90%
+RTL branches   812 of 830            97.8%    90%
+Cover points   126 of 132 bins hit
 ============== ===================== ======== =========
 
-The RTL lines and branches not reached are grouped below with the reason
-or the tests that exercise them by their description in section 8. Those
-tests were not in the run, so their effect on the figures is not measured.
+An earlier run of the same target on the builds one, two, four, small and
+large (157 runs, with the snoop covergroup still unbound) reached 98.9% of
+lines and 97.3% of branches. It reached no RTL line or branch that the run
+above missed.
 
-======================== ===================================================
-Area                     Reason or test that would reach it
-======================== ===================================================
-Core ops that meet a     Two or more caches are needed. The review and
-miss on their line       system tests on two and four caches (rand_4c,
-(``jl2_req_decide``: a   rand_2c, sys_store_merge_rs, sys_three_targets)
-target rejoining after   reach them and were not in the run.
-an install, a merge into
-an MSHR that ended in
-error, a retiring MSHR)
-PREFETCH_W and CLEAN on  A shared line needs a second cache
-shared lines, CLEAN of   (sys_upgrade_race, sys_clean_cross_shared).
-an O line, LR installs
-Snoop races              A snoop op that finds no line (redo), a snoop
-(``jl2_snoop`` retry and lookup retried while its S line moves to the
-redo, victim buffer      victim buffer, and SnpInv on E and S victims
-snoops of S and E        need the tiny build (model_iq_victim_race,
-lines)                   rand_2c).
-MSHR and victim buffer   Error answers of a merged target
-error paths              (``jl2_mshr_entry``, ``jl2_mshr``) and victim
-                         buffer data timing against a late WbAck need the
-                         error injection tests of the later lists.
-Inbound error types      IN_OVF and BAD_STATE are injected by err_ovf and
-(``jl2_fabric_if``)      err_mshr_targets of ``dv/tests/maint.list``. No
-                         test injects UPG_LOST. A new test that sends an
-                         UpgradeGrant for a line already taken by a SnpInv
-                         would reach it.
-Invalidation queue       The fence mark path needs a queued entry on a
-marking                  multi-cache build (fence_mp on two).
-======================== ===================================================
+The lines and branches not reached are listed below by file, with line
+numbers of commit 35d1fae. Their reasons have been requested from the
+owners of the units, because verification does not read the RTL bodies.
+Until those are given, each group stands as unexplained.
 
-The cover points missed in this run are listed below. The by-design bins
-of section 9 are among them.
+======================== ======================================= ==============================
+File                     Lines not run                           Branches not taken
+======================== ======================================= ==============================
+``jl2_fabric_if.v``      491, 492                                490 (if)
+``jl2_fabric_in.v``                                              275 (condition true)
+``jl2_inv_queue.v``                                              169 (if)
+``jl2_mshr.v``           639                                     611, 640 and 647 (if)
+``jl2_mshr_entry.v``     305, 332                                199 and 362 (condition true),
+                                                                 254 (if), 331 (else)
+``jl2_plru.v``                                                   127 (condition false)
+``jl2_replay_q.v``       271                                     270 (if)
+``jl2_req_decide.v``     397, 506 to 509, 534, 535, 583 to 587,  397, 506 and 630 (if)
+                         631 to 633
+``jl2_snoop.v``                                                  444 (else)
+``jl2_victim_buf.v``                                             214 (else), 257 (condition
+                                                                 true)
+======================== ======================================= ==============================
 
-===================================== =====================================
-Cover points                          Reason
-===================================== =====================================
-cg_pipe_op snp_shared x S, apply x    Cannot occur by design (section 9)
-E, O, M
-cg_pipe_op snp_* x I, LR, SC, AMO,    Need a second cache to share the line
-PREFETCH_W, CLEAN and INVAL on S or O or race a snoop with the op
-lines
-cg_snoop_lookup queued, victim S and  Need the multi-cache builds
-E, retry
-cg_home_data S and M                  A single cache is never granted S or
-                                      M by the home
-cg_inv_queue marked                   Needs fence_mp on two caches
-cg_error in_ovf, bad_state, upg_lost  See the inbound error types above
-===================================== =====================================
+The cover points missed are listed below with their reasons.
+
+===================================== =====================================================
+Cover point                           Reason
+===================================== =====================================================
+cg_pipe_op apply x E, O, M            Cannot occur by design (section 9)
+cg_pipe_op snp_shared x S             Cannot occur by design (section 9)
+cg_error upg_lost                     No test on this branch raises UPG_LOST. A test that
+                                      answers an Upgrade with an UpgradeGrant after a SnpInv
+                                      has taken the line would reach it
+cg_inv_queue full x marked            A full queue with a marked entry needs the fence tests
+                                      of several caches. Those on two and small are known
+                                      failures that leave no data, and iq1 was not built
+===================================== =====================================================
 
 11.3 Parameter range
 --------------------
