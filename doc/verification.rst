@@ -412,10 +412,12 @@ allows, so a pdr pass would hold for the RTL, while a pdr failure trace
 would have to be checked against the RTL. The induction jobs are read
 without this step.
 
-The results below were measured on the 8-core host at load averages of 15
-to 25, with the jobs run one at a time as ``make formal`` runs them, and
-printed by ``dv/formal/results.sh``. The cover job and the home-rule job were
-not rerun for these figures.
+The results below were measured on the harness as ``make formal`` reads it,
+on the RTL of commit 35d1fae, at load averages of 15 to 30 on the 8-core
+host. Each job was started with sby as ``make formal`` starts it, one at a
+time, and the result lines were printed by ``dv/formal/results.sh``. The
+whole target was not run in one pass, and the cover job, the home-rule job
+and the pdr job of queued silence were not rerun for these figures.
 
 ================ ============================= ====================== =====================
 Property         k-induction                   abc pdr                Result
@@ -423,22 +425,22 @@ Property         k-induction                   abc pdr                Result
 Single ownership Base case passed to depth     Ran, no result after   Bounded to depth 23
                  23, induction undecided at    1,200 s (frame 11)
                  length 11 when time ran out
-Dirty data once  Base case passed to depth     Not finished when     Bounded to depth 23
-                 23, induction undecided at
+Dirty data once  Base case passed to depth     Ran, no result after   Bounded to depth 23
+                 23, induction undecided at    1,200 s (frame 9)
                  length 12
-Queued silence   QUEUED_IND                    Not needed             QUEUED_RESULT
-Retire bound     Base case passed to depth     Not finished when    Bounded to depth 32
-                 32, induction undecided at
+Queued silence   Proved, depth 6 (83 s)        Not run                Proved
+Retire bound     Base case passed to depth     Ran, no result after   Bounded to depth 34
+                 34, induction undecided at    1,200 s (frame 17)
                  length 13
 ================ ============================= ====================== =====================
 
 The inductions of single ownership and dirty data ran with the invariants
 i_directory to i_stale_held. The invariant i_home_bounded was added after
-them. The harness invariants passed ``inv_bmc`` to depth INV_DEPTH, when its
-time ran out.
+them. All five invariants passed ``inv_bmc`` to depth 22, when its time ran
+out, and the first four had passed an earlier ``inv_bmc`` run to depth 24.
 
 The first grant reaches a cache about 12 cycles after reset, so a depth of
-23 to 32 covers one or two transactions per line with their snoops. The
+23 to 34 covers one or two transactions per line with their snoops. The
 retire bound counts 133 cycles, so no violation of it can appear within
 that depth, and its bounded result checks nothing beyond the counter. To
 see why the inductions do not close, single ownership was also run with
@@ -447,16 +449,16 @@ first counterexample started from a home with three requests in a queue of
 two, which i_home_bounded now excludes. The second starts from a state that
 no run reaches: cache 0 holds line B in M and the home lists it as owner
 with nothing queued for the line, and in the next cycle the line leaves the
-tags with no victim entry and no message for it. Ruling that
-out needs invariants over the request pipeline stages that evict or
-invalidate a line, and the harness names none of them, so the two
-inductions stay undecided. The retire bound would need invariants that
+tags with no victim entry and no message for it. Ruling that out needs
+invariants over the request pipeline stages that evict or invalidate a
+line, and the harness names none of them, so the two inductions stay
+undecided. The retire bound would need invariants that
 relate the wait counter to the MSHR phases and to everything an MSHR waits
 for, and none were written.
 
-In the run recorded before these figures, the cover job reached an accepted core request (step 6), a core
-response (step 8), a fabric request (step 10) and a grant beat (step 13)
-before its 540 s ran out at step 24. An M grant, a memory write, a queued
+In the run recorded before these figures, the cover job reached an accepted
+core request (step 6), a core response (step 8), a fabric request (step 10)
+and a grant beat (step 13) before its 540 s ran out at step 24. An M grant, a memory write, a queued
 invalidation and dirty snoop data were not reached in that time. An
 earlier and longer run of the same covers reached the queued invalidation
 at step 26. The harness check of the home rules ran without a failure to
@@ -1143,20 +1145,27 @@ every time.
 11.4 Regression
 ---------------
 
-The seeds of ``dv/tests/rand_long.list`` were run once on builds of this
-revision of the random test. All 105 passed, as listed below, so no seed is
-listed as a known failure.
+``make regress REGRESS_LIST=dv/tests/rand_long.list REGRESS_JOBS=2`` was
+started on the RTL of main commit f58ac5f. A testbench build took 30 to 33
+minutes at load averages near 30, so its six builds could not finish in
+the time left. The builds sets4k, sets64, small and tiny were stopped, and
+the seeds of the two finished builds were run with the same script and
+settings (``dv/tb/run_tests.sh``, two runs at a time, 3,600 s per run). The
+results are listed below. The remaining 75 seeds were not run on this RTL,
+and neither were ``dv/tests/fence_long.list`` and
+``dv/tests/maint_long.list``. All 105 seeds had passed in the earlier
+round, on the RTL before the pipeline, snoop and fabric splits.
 
-====== ======= ============== ====== ======
-Build  Test    Seeds          Passed Failed
-====== ======= ============== ====== ======
-four   rand_4c 101 to 115     15     0
-sets64 rand_4c 101 to 115     15     0
-small  rand_2c 101 to 120     20     0
-large  rand_2c 101 to 115     15     0
-sets4k rand_2c 101 to 120     20     0
-tiny   rand_2c 101 to 120     20     0
-====== ======= ============== ====== ======
+====== ======= ============== ====== ====== =======
+Build  Test    Seeds          Passed Failed Not run
+====== ======= ============== ====== ====== =======
+four   rand_4c 101 to 115     15     0      0
+large  rand_2c 101 to 115     15     0      0
+sets64 rand_4c 101 to 115     0      0      15
+small  rand_2c 101 to 120     0      0      20
+sets4k rand_2c 101 to 120     0      0      20
+tiny   rand_2c 101 to 120     0      0      20
+====== ======= ============== ====== ====== =======
 
 11.5 Mutants
 ------------
