@@ -1047,8 +1047,10 @@ Target             Runs
                    line and branch figures and the cover points hit and missed,
                    writes the details to ``build/cov/report.txt``, and fails
                    below 90% of RTL lines or branches or when a run leaves no
-                   data. COV_JOBS (3) bounds the parallel jobs and COV_CONFIGS
-                   limits the runs to the named builds
+                   data. A listed known failure that leaves no data is named
+                   and left out of the figures. COV_JOBS (3) bounds the
+                   parallel jobs and COV_CONFIGS limits the runs to the named
+                   builds
 ``make regress``   Builds the configurations named in ``dv/tests/*_long.list``
                    and runs their seeds, three at a time (REGRESS_JOBS),
                    outside CI. The results go to ``build/regress``
