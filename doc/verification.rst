@@ -1150,28 +1150,55 @@ large (157 runs, with the snoop covergroup still unbound) reached 98.9% of
 lines and 97.3% of branches. It reached no RTL line or branch that the run
 above missed.
 
-The lines and branches not reached are listed below by file, with line
-numbers of commit 35d1fae. Their reasons have been requested from the
-owners of the units, because verification does not read the RTL bodies.
-Until those are given, each group stands as unexplained.
+The lines and branches not reached are listed below with line numbers of
+commit 35d1fae. Each reason was found by reading the RTL at that line. None
+was proved, and where a group is called reachable no test reaches it yet.
 
-======================== ======================================= ==============================
-File                     Lines not run                           Branches not taken
-======================== ======================================= ==============================
-``jl2_fabric_if.v``      491, 492                                490 (if)
-``jl2_fabric_in.v``                                              275 (condition true)
-``jl2_inv_queue.v``                                              169 (if)
-``jl2_mshr.v``           639                                     611, 640 and 647 (if)
-``jl2_mshr_entry.v``     305, 332                                199 and 362 (condition true),
-                                                                 254 (if), 331 (else)
-``jl2_plru.v``                                                   127 (condition false)
-``jl2_replay_q.v``       271                                     270 (if)
-``jl2_req_decide.v``     397, 506 to 509, 534, 535, 583 to 587,  397, 506 and 630 (if)
-                         631 to 633
-``jl2_snoop.v``                                                  444 (else)
-``jl2_victim_buf.v``                                             214 (else), 257 (condition
-                                                                 true)
-======================== ======================================= ==============================
+=================================== ==================================================
+Lines and branches                  Reason
+=================================== ==================================================
+``jl2_fabric_if.v`` 490 to 492      An inbound overflow in the same cycle as a pending
+                                    credit-overflow report. Reachable, no test raises
+                                    both at once
+``jl2_fabric_in.v`` 275             ERR_ADDR of an overflow on the snoop link.
+                                    ``err_ovf`` overflows the response and data links
+                                    only
+``jl2_inv_queue.v`` 166 to 169,     A queued line dropped by an install or by a silent
+``jl2_req_lookup.v`` 161,           eviction. It needs a line evicted while its
+``jl2_req_pipe.v`` 1083             invalidation is queued and installed again before
+                                    the entry applies. Reachable, no test
+``jl2_mshr.v`` 611, 639, 640, 647,  UPG_LOST. The home model never grants an Upgrade to
+``jl2_mshr_entry.v`` 199, 254       a cache it has invalidated. ``err_upg_lost`` was
+                                    added after the run
+``jl2_mshr_entry.v`` 305            An Upgrade from O granted E. The home model grants
+                                    M, and the specification allows either
+``jl2_mshr_entry.v`` 331, 332       A CompAck bypassed at the install without the
+                                    retire in the same cycle. Not known from reading
+                                    whether it can occur
+``jl2_mshr_entry.v`` 362            A second Upgrade after a ReadShared grant whose
+                                    line is lost before it is sent, which becomes a
+                                    ReadUnique. Reachable race, no test
+``jl2_plru.v`` 127                  A test of the constant WAYS > 1, which holds in
+                                    every build
+``jl2_replay_q.v`` 270, 271         A request parked on a drain woken by its MSHR's
+                                    retire. An MSHR drains its targets before it
+                                    retires, so this is a safety path
+``jl2_req_decide.v`` 397            PREFETCH_W when every way of its set is reserved by
+                                    open MSHRs. Reachable, no test
+``jl2_req_decide.v`` 506 to 509     A drained target that meets an older op of its line
+                                    still in the pipe. A narrow window, not reached
+``jl2_req_decide.v`` 534, 535,      A new request to the line of an MSHR in its retire
+630 to 633                          cycle. A one-cycle window, not reached
+``jl2_req_decide.v`` 583 to 587     An SC with a valid reservation on a line that is
+                                    not E or M. Every event that takes E or M away also
+                                    clears the reservation, so it is not expected
+``jl2_snoop.v`` 444                 A lookup result that is neither a retry, an op
+                                    request nor an answer. The three cover every result
+``jl2_victim_buf.v`` 214            SnpShared on a visible victim entry in I. A visible
+                                    entry is never in I
+``jl2_victim_buf.v`` 257            An eviction entry allocated in I. The pipe evicts
+                                    only valid lines
+=================================== ==================================================
 
 The cover points missed are listed below with their reasons.
 
