@@ -74,12 +74,17 @@ Tag array               jl2_tag_array     Core and snoop tag copies, tag-clearin
 Data array              jl2_data_ctrl     Four data banks, data write buffer
 MSHR file               jl2_mshr,         Miss entries, target bookkeeping, way reservation,
                         jl2_mshr_entry,   fill buffer, CompAck and LR hold, round-robin
-                        jl2_rr_pick       picks of the request, CompAck and install candidates
+                        jl2_rr_pick,      picks of the request, CompAck and install
+                        jl2_low_pick      candidates, retire in index order
 Victim buffer           jl2_victim_buf,   Lines on their way to the home, snoop answers for
-                        jl2_rr_pick       them, CLEAN data beats
+                        jl2_rr_pick,      them, CLEAN data beats
+                        jl2_low_pick
 Snoop engine            jl2_snoop         Snoop queue, lookup, direct answers, snoop ops,
                                           snoop data slots
-Invalidation queue      jl2_inv_queue     Queued SnpInv lines, fence marks, ageing
+Invalidation queue      jl2_inv_queue,    Queued SnpInv lines, fence marks, ageing. The
+                        jl2_iq_match      line compare against the queue is one module,
+                                          used by the pipeline, MSHR file and fabric
+                                          interface
 Fabric interface        jl2_fabric_if,    Outbound links, credits, send-time queue check and
                         jl2_fabric_in     arbitration (jl2_fabric_if), inbound credits,
                                           registers, response queue and routing
@@ -643,7 +648,9 @@ Snoop answer   Within 20 cycles of acceptance with 16 MSHRs   9 cycles at most
                busy and hits streaming, response-link stalls  (snoop_bound)
                excluded
 MSHR retire    After the last data beat, section 12.5         not yet measured
-Clock          2.78 ns (360 MHz), ASAP7 slow corner           not yet measured
+Clock          2.78 ns (360 MHz), ASAP7 slow corner           +629.6 ps slack at WC
+                                                              before placement
+                                                              (``make synth``)
 ============== ============================================== ========================
 
 12.2 Load hit
@@ -685,7 +692,9 @@ t+4   P4    Beat with forwarding, byte merge or AMO ALU, response handed to
 t+5   P5    Registered beat pushed into the write buffer and forwarded to
             an op at P4 of the same {set, way}
 t+6         Pushed beat forwarded once more from its register
-===== ===== ================================================================== A younger access to the same beat takes the P5 result, or
+===== ===== ==================================================================
+
+A younger access to the same beat takes the P5 result, or
 the beat pushed one cycle earlier, at P4, so dependent stores and AMOs run
 back to back. Ops that push are held at P0 only while ``wb_hold`` is high.
 
