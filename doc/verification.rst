@@ -412,10 +412,12 @@ allows, so a pdr pass would hold for the RTL, while a pdr failure trace
 would have to be checked against the RTL. The induction jobs are read
 without this step.
 
-The results below were measured on the 8-core host at load averages of 15
-to 25, with the jobs run one at a time as ``make formal`` runs them, and
-printed by ``dv/formal/results.sh``. The cover job and the home-rule job were
-not rerun for these figures.
+The results below were measured on the harness as ``make formal`` reads it,
+on the RTL of commit 35d1fae, at load averages of 15 to 30 on the 8-core
+host. Each job was started with sby as ``make formal`` starts it, one at a
+time, and the result lines were printed by ``dv/formal/results.sh``. The
+whole target was not run in one pass, and the cover job, the home-rule job
+and the pdr job of queued silence were not rerun for these figures.
 
 ================ ============================= ====================== =====================
 Property         k-induction                   abc pdr                Result
@@ -423,22 +425,22 @@ Property         k-induction                   abc pdr                Result
 Single ownership Base case passed to depth     Ran, no result after   Bounded to depth 23
                  23, induction undecided at    1,200 s (frame 11)
                  length 11 when time ran out
-Dirty data once  Base case passed to depth     DIRTY_PDR              Bounded to depth 23
-                 23, induction undecided at
+Dirty data once  Base case passed to depth     Ran, no result after   Bounded to depth 23
+                 23, induction undecided at    1,200 s (frame 9)
                  length 12
-Queued silence   QUEUED_IND                    Not needed             QUEUED_RESULT
-Retire bound     Base case passed to depth     RETIRE_PDR             Bounded to depth 32
-                 32, induction undecided at
+Queued silence   Proved, depth 6 (83 s)        Not run                Proved
+Retire bound     Base case passed to depth     Ran, no result after   Bounded to depth 34
+                 34, induction undecided at    1,200 s (frame 17)
                  length 13
 ================ ============================= ====================== =====================
 
 The inductions of single ownership and dirty data ran with the invariants
 i_directory to i_stale_held. The invariant i_home_bounded was added after
-them. The harness invariants passed ``inv_bmc`` to depth INV_DEPTH, when its
-time ran out.
+them. All five invariants passed ``inv_bmc`` to depth 22, when its time ran
+out, and the first four had passed an earlier ``inv_bmc`` run to depth 24.
 
 The first grant reaches a cache about 12 cycles after reset, so a depth of
-23 to 32 covers one or two transactions per line with their snoops. The
+23 to 34 covers one or two transactions per line with their snoops. The
 retire bound counts 133 cycles, so no violation of it can appear within
 that depth, and its bounded result checks nothing beyond the counter. To
 see why the inductions do not close, single ownership was also run with
@@ -447,16 +449,16 @@ first counterexample started from a home with three requests in a queue of
 two, which i_home_bounded now excludes. The second starts from a state that
 no run reaches: cache 0 holds line B in M and the home lists it as owner
 with nothing queued for the line, and in the next cycle the line leaves the
-tags with no victim entry and no message for it. Ruling that
-out needs invariants over the request pipeline stages that evict or
-invalidate a line, and the harness names none of them, so the two
-inductions stay undecided. The retire bound would need invariants that
+tags with no victim entry and no message for it. Ruling that out needs
+invariants over the request pipeline stages that evict or invalidate a
+line, and the harness names none of them, so the two inductions stay
+undecided. The retire bound would need invariants that
 relate the wait counter to the MSHR phases and to everything an MSHR waits
 for, and none were written.
 
-In the run recorded before these figures, the cover job reached an accepted core request (step 6), a core
-response (step 8), a fabric request (step 10) and a grant beat (step 13)
-before its 540 s ran out at step 24. An M grant, a memory write, a queued
+In the run recorded before these figures, the cover job reached an accepted
+core request (step 6), a core response (step 8), a fabric request (step 10)
+and a grant beat (step 13) before its 540 s ran out at step 24. An M grant, a memory write, a queued
 invalidation and dirty snoop data were not reached in that time. An
 earlier and longer run of the same covers reached the queued invalidation
 at step 26. The harness check of the home rules ran without a failure to
@@ -854,8 +856,9 @@ reset_busy       Reset of 1 to 6 cycles while MSHRs, victim     one (1 2)
                  slots, CLEAN pins, parked requests and
                  response slots are in use. Requests queued
                  during reset are taken from the first ready
-                 cycle, each line sends one request after
-                 reset, a CLEAN sends one Writeback with
+                 cycle, no request is sent for a line of
+                 before reset, each new line sends one
+                 request, a CLEAN sends one Writeback with
                  retain, and STATUS reads idle once quiet
 reset_status     After such a reset every STATUS count reads 0  one (1)
                  during the walk, and READY and IDLE are set
@@ -1045,8 +1048,10 @@ Target             Runs
                    line and branch figures and the cover points hit and missed,
                    writes the details to ``build/cov/report.txt``, and fails
                    below 90% of RTL lines or branches or when a run leaves no
-                   data. COV_JOBS (3) bounds the parallel jobs and COV_CONFIGS
-                   limits the runs to the named builds
+                   data. A listed known failure that leaves no data is named
+                   and left out of the figures. COV_JOBS (3) bounds the
+                   parallel jobs and COV_CONFIGS limits the runs to the named
+                   builds
 ``make regress``   Builds the configurations named in ``dv/tests/*_long.list``
                    and runs their seeds, three at a time (REGRESS_JOBS),
                    outside CI. The results go to ``build/regress``
@@ -1120,77 +1125,96 @@ from 396,539 states to 126,990.
 11.2 Coverage
 -------------
 
-``make coverage`` was run once with ``COV_CONFIGS="one small"``, on the RTL
-and test lists of commit 77de1f5, because the coverage builds of the
-multi-cache configurations had not finished compiling on the loaded host
-(one of them was stopped once by the out-of-memory killer). The figures
-below therefore cover the 80 runs of the test lists on the builds one and
-small, all of which passed. They do not cover the system tests, the review
-tests on two and four caches, or the lists added later
-(``dv/tests/maint.list``, ``param.list`` and the fence tests). The RTL has
-changed since that commit, so a full run of ``make coverage`` is still
-needed for figures of the current design.
+``make coverage COV_JOBS=2 COV_CONFIGS="one two small tiny"`` was run on the
+RTL of commit 35d1fae, after the snoop lookup covergroup had been bound to
+``jl2_snoop_lookup``. It had been bound to ``jl2_snoop``, which no longer
+holds the lookup signals, so Verilator had connected it to undriven
+implicit nets and its earlier figures were meaningless. The builds four,
+large, sets64, sets4k and iq1 were left out to fit the coverage builds into
+the time on the loaded host. The run covered 147 runs of the test lists, of
+which 141 passed and six failed, all six listed in
+``dv/tests/known_failures.txt``. Four of the failures (fence_mp_nofence on
+two and small, fence_mp seed 2 on two) stop on an assertion and leave no
+coverage data, so they are named by the script and left out of the
+figures.
 
 ============== ===================== ======== =========
 Measure        Covered               Figure   Target
 ============== ===================== ======== =========
-RTL lines      2,097 of 2,189        95.8%    90%
-RTL branches   755 of 820            92.1%    90%
-Cover points   91 of 132 bins hit
+RTL lines      2,203 of 2,224        99.1%    90%
+RTL branches   812 of 830            97.8%    90%
+Cover points   126 of 132 bins hit
 ============== ===================== ======== =========
 
-The RTL lines and branches not reached are grouped below with the reason
-or the tests that exercise them by their description in section 8. Those
-tests were not in the run, so their effect on the figures is not measured.
+An earlier run of the same target on the builds one, two, four, small and
+large (157 runs, with the snoop covergroup still unbound) reached 98.9% of
+lines and 97.3% of branches. It reached no RTL line or branch that the run
+above missed.
 
-======================== ===================================================
-Area                     Reason or test that would reach it
-======================== ===================================================
-Core ops that meet a     Two or more caches are needed. The review and
-miss on their line       system tests on two and four caches (rand_4c,
-(``jl2_req_decide``: a   rand_2c, sys_store_merge_rs, sys_three_targets)
-target rejoining after   reach them and were not in the run.
-an install, a merge into
-an MSHR that ended in
-error, a retiring MSHR)
-PREFETCH_W and CLEAN on  A shared line needs a second cache
-shared lines, CLEAN of   (sys_upgrade_race, sys_clean_cross_shared).
-an O line, LR installs
-Snoop races              A snoop op that finds no line (redo), a snoop
-(``jl2_snoop`` retry and lookup retried while its S line moves to the
-redo, victim buffer      victim buffer, and SnpInv on E and S victims
-snoops of S and E        need the tiny build (model_iq_victim_race,
-lines)                   rand_2c).
-MSHR and victim buffer   Error answers of a merged target
-error paths              (``jl2_mshr_entry``, ``jl2_mshr``) and victim
-                         buffer data timing against a late WbAck need the
-                         error injection tests of the later lists.
-Inbound error types      IN_OVF and BAD_STATE are injected by err_ovf and
-(``jl2_fabric_if``)      err_mshr_targets of ``dv/tests/maint.list``.
-                         UPG_LOST is injected by err_upg_lost, which was
-                         added after this run.
-Invalidation queue       The fence mark path needs a queued entry on a
-marking                  multi-cache build (fence_mp on two).
-======================== ===================================================
+The lines and branches not reached are listed below with line numbers of
+commit 35d1fae. Each reason was found by reading the RTL at that line. None
+was proved, and where a group is called reachable no test reaches it yet.
 
-The cover points missed in this run are listed below. The by-design bins
-of section 9 are among them.
+=================================== ==================================================
+Lines and branches                  Reason
+=================================== ==================================================
+``jl2_fabric_if.v`` 490 to 492      An inbound overflow in the same cycle as a pending
+                                    credit-overflow report. Reachable, no test raises
+                                    both at once
+``jl2_fabric_in.v`` 275             ERR_ADDR of an overflow on the snoop link.
+                                    ``err_ovf`` overflows the response and data links
+                                    only
+``jl2_inv_queue.v`` 166 to 169,     A queued line dropped by an install or by a silent
+``jl2_req_lookup.v`` 161,           eviction. It needs a line evicted while its
+``jl2_req_pipe.v`` 1083             invalidation is queued and installed again before
+                                    the entry applies. Reachable, no test
+``jl2_mshr.v`` 611, 639, 640, 647,  UPG_LOST. The home model never grants an Upgrade to
+``jl2_mshr_entry.v`` 199, 254       a cache it has invalidated. ``err_upg_lost`` was
+                                    added after the run
+``jl2_mshr_entry.v`` 305            An Upgrade from O granted E. The home model grants
+                                    M, and the specification allows either
+``jl2_mshr_entry.v`` 331, 332       A CompAck bypassed at the install without the
+                                    retire in the same cycle. Not known from reading
+                                    whether it can occur
+``jl2_mshr_entry.v`` 362            A second Upgrade after a ReadShared grant whose
+                                    line is lost before it is sent, which becomes a
+                                    ReadUnique. Reachable race, no test
+``jl2_plru.v`` 127                  A test of the constant WAYS > 1, which holds in
+                                    every build
+``jl2_replay_q.v`` 270, 271         A request parked on a drain woken by its MSHR's
+                                    retire. An MSHR drains its targets before it
+                                    retires, so this is a safety path
+``jl2_req_decide.v`` 397            PREFETCH_W when every way of its set is reserved by
+                                    open MSHRs. Reachable, no test
+``jl2_req_decide.v`` 506 to 509     A drained target that meets an older op of its line
+                                    still in the pipe. A narrow window, not reached
+``jl2_req_decide.v`` 534, 535,      A new request to the line of an MSHR in its retire
+630 to 633                          cycle. A one-cycle window, not reached
+``jl2_req_decide.v`` 583 to 587     An SC with a valid reservation on a line that is
+                                    not E or M. Every event that takes E or M away also
+                                    clears the reservation, so it is not expected
+``jl2_snoop.v`` 444                 A lookup result that is neither a retry, an op
+                                    request nor an answer. The three cover every result
+``jl2_victim_buf.v`` 214            SnpShared on a visible victim entry in I. A visible
+                                    entry is never in I
+``jl2_victim_buf.v`` 257            An eviction entry allocated in I. The pipe evicts
+                                    only valid lines
+=================================== ==================================================
 
-===================================== =====================================
-Cover points                          Reason
-===================================== =====================================
-cg_pipe_op snp_shared x S, apply x    Cannot occur by design (section 9)
-E, O, M
-cg_pipe_op snp_* x I, LR, SC, AMO,    Need a second cache to share the line
-PREFETCH_W, CLEAN and INVAL on S or O or race a snoop with the op
-lines
-cg_snoop_lookup queued, victim S and  Need the multi-cache builds
-E, retry
-cg_home_data S and M                  A single cache is never granted S or
-                                      M by the home
-cg_inv_queue marked                   Needs fence_mp on two caches
-cg_error in_ovf, bad_state, upg_lost  See the inbound error types above
-===================================== =====================================
+The cover points missed are listed below with their reasons.
+
+===================================== =====================================================
+Cover point                           Reason
+===================================== =====================================================
+cg_pipe_op apply x E, O, M            Cannot occur by design (section 9)
+cg_pipe_op snp_shared x S             Cannot occur by design (section 9)
+cg_error upg_lost                     No test in the run raised UPG_LOST. The test
+                                      err_upg_lost, which injects it, was added after the
+                                      run
+cg_inv_queue full x marked            A full queue with a marked entry needs the fence tests
+                                      of several caches. Those on two and small are known
+                                      failures that leave no data, and iq1 was not built
+===================================== =====================================================
 
 11.3 Parameter range
 --------------------
@@ -1242,20 +1266,27 @@ every time.
 11.4 Regression
 ---------------
 
-The seeds of ``dv/tests/rand_long.list`` were run once on builds of this
-revision of the random test. All 105 passed, as listed below, so no seed is
-listed as a known failure.
+``make regress REGRESS_LIST=dv/tests/rand_long.list REGRESS_JOBS=2`` was
+started on the RTL of main commit f58ac5f. A testbench build took 30 to 33
+minutes at load averages near 30, so its six builds could not finish in
+the time left. The builds sets4k, sets64, small and tiny were stopped, and
+the seeds of the two finished builds were run with the same script and
+settings (``dv/tb/run_tests.sh``, two runs at a time, 3,600 s per run). The
+results are listed below. The remaining 75 seeds were not run on this RTL,
+and neither were ``dv/tests/fence_long.list`` and
+``dv/tests/maint_long.list``. All 105 seeds had passed in the earlier
+round, on the RTL before the pipeline, snoop and fabric splits.
 
-====== ======= ============== ====== ======
-Build  Test    Seeds          Passed Failed
-====== ======= ============== ====== ======
-four   rand_4c 101 to 115     15     0
-sets64 rand_4c 101 to 115     15     0
-small  rand_2c 101 to 120     20     0
-large  rand_2c 101 to 115     15     0
-sets4k rand_2c 101 to 120     20     0
-tiny   rand_2c 101 to 120     20     0
-====== ======= ============== ====== ======
+====== ======= ============== ====== ====== =======
+Build  Test    Seeds          Passed Failed Not run
+====== ======= ============== ====== ====== =======
+four   rand_4c 101 to 115     15     0      0
+large  rand_2c 101 to 115     15     0      0
+sets64 rand_4c 101 to 115     0      0      15
+small  rand_2c 101 to 120     0      0      20
+sets4k rand_2c 101 to 120     0      0      20
+tiny   rand_2c 101 to 120     0      0      20
+====== ======= ============== ====== ====== =======
 
 11.5 Mutants
 ------------
@@ -1284,10 +1315,15 @@ unit below it equals the same unit of the sources, with the RAM macros as
 black boxes. A row counts as equivalent only when eqy ends with PASS in all
 five builds. Rows recorded as "equivalent" are not run by ``make mutants``.
 
+Rows 80 to 82 break the logic that the reset and miss tests of section 8
+target. Row 80 sends CompAck before the merged requests of a miss are
+performed, row 81 parks every request to a line without an MSHR while any
+MSHR is open, and row 82 keeps MSHR entries valid through reset.
+
 The results below come from the last run of ``make mutants``, except rows
-19, 21, 23, 24 and 26, which were run afterwards on their own with
-``dv/mutants/run.sh`` against the tests now in their rows, or proved by
-``make eqy``, and rows 10, 15, 25, 39, 40, 41, 44, 47, 60 and 61, which
+19, 21, 23, 24, 26 and 80 to 82, which were run afterwards on their own
+with ``dv/mutants/run.sh`` against the tests now in their rows, or proved
+by ``make eqy``, and rows 10, 15, 25, 39, 40, 41, 44, 47, 60 and 61, which
 were run one or two at a time with ``dv/mutants/run.sh`` against the
 maintenance tests of this revision. Rows 10, 15, 25 and 41 were run on the
 design with the error answers of parked requests, against err_mshr_targets,
@@ -1296,7 +1332,7 @@ which now names them.
 ========== ===== ===================================================================
 Result     Rows  Row numbers
 ========== ===== ===================================================================
-Killed     42    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61
+Killed     45    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82
 Equivalent 2     24, 26
 Survived   8     19, 21, 23, 29, 31, 39, 40, 47
 Gone       2     3, 14
@@ -1320,8 +1356,10 @@ issues of the README until they have a test or a proof.
 Row    Reason it survives
 ====== ======================================================================
 19     Reset value of a replay-queue flag. It survives ``reset_busy``,
-       ``reset_status``, ``reset_mid`` and ``reset_first``. Its eqy proof
-       has not yet been run in all five builds.
+       ``reset_status``, ``reset_mid`` and ``reset_first``. eqy proved
+       ``jl2_replay_q`` with the row equal to the unit without it in the
+       builds default, small and large, but the unit has changed since and
+       the proof has not been run on it again.
 21     The MSHR drain flag is ORed over all entries. It survives
        ``hit_beside_miss`` (hits beside an LR hold, a pending CLEAN and a
        drain, with the same latencies as the unchanged design) and
