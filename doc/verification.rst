@@ -973,10 +973,12 @@ rand_2c          two    1    8 of 8       3             0
 rand_2c          iq1    1    1 of 1       444           0
 rand_2c          small  1    0 of 0       0             0
 rand_2c          two    1    8 of 8       3             17
+rand_4c          four   1    7 of 8       0             0
 ================ ====== ==== ============ ============= ============
 
-The last row was run on the RTL of commit 767f82c. The loaded-queue mode has not been
-run on four, large, sets64, sets4k and tiny.
+The last two rows were run on the RTL of commit 767f82c. On four the queues
+peak at 7 of 8, so that run fails and is listed as a known failure. The
+loaded-queue mode has not been run on large, sets64, sets4k and tiny.
 
 A FENCE that responds without waiting for its marked entries (mutant 31 of
 ``dv/mutants/mutants.tsv``) still survives fence_mp. A FENCE of the reader
