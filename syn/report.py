@@ -172,6 +172,8 @@ FLOW_STEPS = [
     ("2_1_floorplan", "floorplan"),
     ("2_2_floorplan_macro", "macro placement"),
     ("2_4_floorplan_pdn", "power grid"),
+    ("3_1_place_gp_skip_io", "placement without pins"),
+    ("3_2_place_iop", "pin placement"),
     ("3_3_place_gp", "global placement"),
     ("3_4_place_resized", "resizing"),
     ("3_5_place_dp", "detailed placement"),
@@ -183,12 +185,26 @@ FLOW_STEPS = [
 ]
 
 
+# The flow writes <step>.tmp.log while a step runs and renames it at the end.
+# A log older than the one of the step before it is left from an earlier run.
 def stage_reached(logs):
-    reached = "not started"
+    done = "nothing"
+    done_time = 0.0
+    started = None
     for stem, name in FLOW_STEPS:
-        if (logs / f"{stem}.log").is_file():
-            reached = name
-    return reached
+        log = logs / f"{stem}.log"
+        running = logs / f"{stem}.tmp.log"
+        log_time = log.stat().st_mtime if log.is_file() else None
+        if running.is_file() and (log_time is None or running.stat().st_mtime > log_time):
+            started = name
+            break
+        if log_time is None or log_time < done_time:
+            break
+        done = name
+        done_time = log_time
+    if started:
+        return f"{done}, then {started} started and did not end"
+    return done
 
 
 def last_setup_slack(logs):
@@ -250,11 +266,12 @@ def report_pnr(unit, reports):
     try:
         figures = pnr_figures(reports, logs)
     except ReportError as error:
-        print(f"pnr {unit}: not finished, reached {stage_reached(logs)}")
+        print(f"pnr {unit}: not finished")
+        print(f"  last step done   {stage_reached(logs)}")
         print(f"  {error}")
         slack = last_setup_slack(logs)
         if slack:
-            print(f"  setup slack WC   {slack[1]:.1f} ps after {slack[0]}")
+            print(f"  setup slack      {slack[1]:.1f} ps after {slack[0]}")
         return False
 
     misses = []
