@@ -142,22 +142,50 @@ placement are still to be measured.
 
 The layout figures are in section 7.
 
-6 Gate-level reset check
-========================
+6 Gate-level tests
+==================
 
-``make gls`` simulates the synthesized layout netlist in Icarus with the
-platform cell models (``*RVT*.v`` and ``empty.v``) and the register-file
-models of ``rtl/ram/sim``. Every flop and macro starts at X, the inputs sit
-at their idle values and ``rst_n`` is held low for 8 cycles. The check
-passes when, after the first reset edge, every valid, ready and credit
-output, ``s_apb_pready`` and ``irq`` are low during reset, when all twelve
-control outputs stay known for 2000 cycles after reset, and when
-``s_core_req_ready`` rises and inbound credits are returned.
+``make gls`` simulates the synthesized layout netlist of ``make synth`` in
+Icarus with the platform cell models (``*RVT*.v`` and ``empty.v``) and the
+register-file models of ``rtl/ram/sim``. Every flop and macro starts at X.
+Two testbenches in ``dv/gls`` are run, and each prints PASS or FAIL.
 
-The check passed on the layout netlist. ``s_core_req_ready`` rose 128 cycles
-after reset, at the end of the tag walk, and inbound credits were returned in
-32 cycles. The check has not yet been seen to fail on a deliberately broken
-netlist, and no top-level test of ``dv/`` has been run on the netlist.
+The tests are listed below.
+
+=========== ==================================================================
+Test        Check
+=========== ==================================================================
+reset       The inputs sit at their idle values and ``rst_n`` is held low for
+            8 cycles. After the first reset edge, every valid, ready and
+            credit output, ``s_apb_pready`` and ``irq`` are low during reset.
+            All twelve control outputs stay known for 2000 cycles after
+            reset, ``s_core_req_ready`` rises and inbound credits are returned.
+read        A 64-byte LOAD misses and must send one ReadShared with the line
+            and node number. The testbench grants the line in E in two beats,
+            and the two response transfers must carry those beats in order.
+            An 8-byte STORE (``wstrb`` 0x0000ff00) then hits and is answered
+            OKAY, and a second 64-byte LOAD must return the merged line with
+            no further fabric request. Exactly one CompAck is expected, and
+            no writeback data, line-loss notice or interrupt.
+=========== ==================================================================
+
+The read test is the top-level test of the synthesized netlist. It was seen
+to fail on a copy of the RTL in which the core interface shifts the store
+byte mask by one byte (bytes 9 to 16 written instead of 8 to 15), where the
+second LOAD returned the wrong bytes. On the RTL with default parameters it
+passes, with one fabric request and one CompAck. It has not been seen to
+fail on a broken netlist.
+
+The flattened layout netlist of ``make synth`` was not available for this
+release, so ``make gls`` itself was not run. The read test was run instead
+on the layout build assembled from unit netlists: the ten units synthesized
+alone by the flow at CAPACITY=32768 and WAYS=4 with default queue sizes (ABC
+area script), joined by the RTL of ``jl2_top``. It passed, with one fabric
+request, one CompAck and 34 cycles of returned data credits. The reset test
+was started on the same netlist and had not ended when the results were
+collected. It last passed on the flattened netlist of the RTL before the
+request pipeline, snoop and fabric splits, where ``s_core_req_ready`` rose
+128 cycles after reset and inbound credits were returned in 32 cycles.
 
 7 Layout
 ========
