@@ -241,3 +241,46 @@ track apart (``PLACE_PINS_ARGS``). With the default spacing of two tracks the
 Each unit is timed alone against the port budgets of section 3, so a path
 that crosses units is checked as two halves, each within its own budget.
 The sum of the halves is not checked by ``make pnr``.
+
+7.3 Results
+-----------
+
+No unit finished ``make pnr`` in this release, so no routed figure (slack
+after extraction at WC and BC, power, router DRC count) was measured. The
+runs shared an overloaded machine (load average near 30 on 8 cores), two
+flow threads each, and were stopped at the time limit. ``make pnr`` fails
+for every unit, and ``make pnr-report`` names the last step each one ended.
+
+The stage each unit reached and the last figures the flow reported are
+listed below. The slack is the worst setup or hold slack of the flow's
+metrics after the step named, with propagated clocks from the clock tree
+onwards.
+
+============== ===================== ========= ======== ========== ========
+Unit           Last step done        Setup     Hold     Core area  Util.
+                                     slack ps  slack ps um2
+============== ===================== ========= ======== ========== ========
+jl2_req_pipe   pin placement         -78.8     -2.8     14,585.6   40.3%
+jl2_mshr       clock tree            -0.004    +43.5    7,019.3    42.9%
+jl2_snoop      synthesis             .         .        .          .
+jl2_victim_buf synthesis             .         .        .          .
+jl2_data_ctrl  pin placement         +646.6    +18.3    31,409.8   40.4%
+jl2_core_if    synthesis             .         .        .          .
+jl2_fabric_if  global route          +208.8    +25.6    2,291.6    48.5%
+jl2_inv_queue  global route          +785.0    +52.0    1,056.8    44.9%
+jl2_regs       synthesis             .         .        .          .
+jl2_tag_array  clock tree            +1462.8   +0.4     8,501.7    21.3%
+============== ===================== ========= ======== ========== ========
+
+The figures of ``jl2_req_pipe`` and ``jl2_data_ctrl`` are from the
+floorplan, before placement and timing repair. ``jl2_req_pipe`` ended global
+placement (55 minutes) but not the step around it. ``jl2_data_ctrl`` was
+stopped in global placement to give its processor time to the units in
+routing. ``jl2_mshr`` misses setup by 0.004 ps after the clock tree at an
+output (``ack_line[32]``), where the output delay given from the ideal clock
+costs the whole insertion delay. ``jl2_inv_queue`` had begun the first pass
+of the detailed router and ``jl2_fabric_if`` its pin access. ``jl2_snoop``,
+``jl2_victim_buf``, ``jl2_core_if`` and ``jl2_regs`` were synthesized but
+their layout was not started.
+
+Every run used the RTL of commit 35d1fae.
