@@ -269,17 +269,18 @@ jl2_core_if    synthesis             .         .        .          .
 jl2_fabric_if  global route          +208.8    +25.6    2,291.6    48.5%
 jl2_inv_queue  global route          +785.0    +52.0    1,056.8    44.9%
 jl2_regs       synthesis             .         .        .          .
-jl2_tag_array  clock tree            +1462.8   +0.4     8,501.7    21.3%
+jl2_tag_array  global route          +1457.0   +5.5     8,501.7    21.3%
 ============== ===================== ========= ======== ========== ========
 
 The figures of ``jl2_req_pipe`` and ``jl2_data_ctrl`` are from the
-floorplan, before placement and timing repair. ``jl2_req_pipe`` ended global
-placement (55 minutes) but not the step around it. ``jl2_data_ctrl`` was
+floorplan, before placement and timing repair. ``jl2_req_pipe`` ended its global
+placement run (55 minutes) but not the step around it. ``jl2_data_ctrl`` was
 stopped in global placement to give its processor time to the units in
 routing. ``jl2_mshr`` misses setup by 0.004 ps after the clock tree at an
 output (``ack_line[32]``), where the output delay given from the ideal clock
-costs the whole insertion delay. ``jl2_inv_queue`` had begun the first pass
-of the detailed router and ``jl2_fabric_if`` its pin access. ``jl2_snoop``,
+costs the whole insertion delay. ``jl2_inv_queue`` had ended the first pass
+of the detailed router (770 violations left for the later passes), and
+``jl2_fabric_if`` and ``jl2_tag_array`` were in the detailed router as well. ``jl2_snoop``,
 ``jl2_victim_buf``, ``jl2_core_if`` and ``jl2_regs`` were synthesized but
 their layout was not started.
 

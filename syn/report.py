@@ -185,25 +185,28 @@ FLOW_STEPS = [
 ]
 
 
-# The flow writes <step>.tmp.log while a step runs and renames it at the end.
-# A log older than the one of the step before it is left from an earlier run.
+# A step is done when its result exists, newer than that of the step before
+# it. A stopped step leaves a log but no result.
+def step_result(logs, stem):
+    if stem == "1_2_yosys":
+        return Path(str(logs).replace("/logs/", "/results/")) / "1_2_yosys.v"
+    if stem == "6_report":
+        return logs / "6_report.json"
+    return Path(str(logs).replace("/logs/", "/results/")) / f"{stem}.odb"
+
+
 def stage_reached(logs):
     done = "nothing"
     done_time = 0.0
-    started = None
     for stem, name in FLOW_STEPS:
-        log = logs / f"{stem}.log"
-        running = logs / f"{stem}.tmp.log"
-        log_time = log.stat().st_mtime if log.is_file() else None
-        if running.is_file() and (log_time is None or running.stat().st_mtime > log_time):
-            started = name
-            break
-        if log_time is None or log_time < done_time:
-            break
+        result = step_result(logs, stem)
+        if not result.is_file() or result.stat().st_mtime < done_time:
+            started = (logs / f"{stem}.log").is_file() or (logs / f"{stem}.tmp.log").is_file()
+            if started:
+                return f"{done}, then {name} started and did not end"
+            return done
         done = name
-        done_time = log_time
-    if started:
-        return f"{done}, then {started} started and did not end"
+        done_time = result.stat().st_mtime
     return done
 
 
