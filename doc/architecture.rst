@@ -74,12 +74,17 @@ Tag array               jl2_tag_array     Core and snoop tag copies, tag-clearin
 Data array              jl2_data_ctrl     Four data banks, data write buffer
 MSHR file               jl2_mshr,         Miss entries, target bookkeeping, way reservation,
                         jl2_mshr_entry,   fill buffer, CompAck and LR hold, round-robin
-                        jl2_rr_pick       picks of the request, CompAck and install candidates
+                        jl2_rr_pick,      picks of the request, CompAck and install
+                        jl2_low_pick      candidates, retire in index order
 Victim buffer           jl2_victim_buf,   Lines on their way to the home, snoop answers for
-                        jl2_rr_pick       them, CLEAN data beats
+                        jl2_rr_pick,      them, CLEAN data beats
+                        jl2_low_pick
 Snoop engine            jl2_snoop         Snoop queue, lookup, direct answers, snoop ops,
                                           snoop data slots
-Invalidation queue      jl2_inv_queue     Queued SnpInv lines, fence marks, ageing
+Invalidation queue      jl2_inv_queue,    Queued SnpInv lines, fence marks, ageing. The
+                        jl2_iq_match      line compare against the queue is one module,
+                                          used by the pipeline, MSHR file and fabric
+                                          interface
 Fabric interface        jl2_fabric_if,    Outbound links, credits, send-time queue check and
                         jl2_fabric_in     arbitration (jl2_fabric_if), inbound credits,
                                           registers, response queue and routing
@@ -142,15 +147,15 @@ JL2_SRSP_DEPTH      2     Inbound response queue
 JL2_INSTALL_AGE     8     Cycles after which an install op beats snoop ops once
 JL2_IQ_AGE_LIMIT    64    Cycles after which a queued invalidation is promoted
 JL2_LR_HOLD_LIMIT   64    Longest CompAck hold after an LR grant
-JL2_FLOP_RAM_BITS   4096  Largest array kept in flops
+JL2_FLOP_RAM_BITS   1024  Largest array kept in flops
 =================== ===== ======================================================
 
 3 Storage
 =========
 
-All arrays go through ``jl2_sram_1r1w``, which has one read and one write
-port, returns read data the cycle after the read, and returns the old data
-when one address is read and written in the same cycle. Arrays of up to 4096
+The tag, data, PLRU, replay and fill arrays go through ``jl2_sram_1r1w``,
+which has one read and one write port, returns read data the cycle after the read, and returns the old data
+when one address is read and written in the same cycle. Arrays of up to 1024
 bits are flops. Larger ones are tiled from the ASAP7 register-file macros
 (``fakeregfile_128x64`` for 128 rows or more, ``fakeregfile_64x64`` above
 32 rows, ``fakeregfile_32x46`` otherwise), whose behavioural models are
@@ -165,9 +170,9 @@ Core tag copy      SETS × ROW_W           512 × 288     Register-file tiles
 Snoop tag copy     SETS × ROW_W           512 × 288     Register-file tiles
 Data bank (×4)     SETS / 2 × WAYS rows   2048 × 256    Register-file tiles
                    of 256
-PLRU               SETS × (WAYS − 1)      512 × 7       Flops
+PLRU               SETS × (WAYS − 1)      512 × 7       Register-file tiles
 Replay queue data  16 × 288               4608          Register-file tiles
-Fill buffer (×2)   MSHRS × 256, one per   16 × 256      Flops
+Fill buffer (×2)   MSHRS × 256, one per   16 × 256      Register-file tiles
                    beat
 Victim data        VICTIMS × 512          4096          Flops
 Snoop data slots   SNOOP_DEPTH × 512      4096          Flops
@@ -175,7 +180,10 @@ Write buffer       8 × 256                2048          Flops
 ================== ====================== ============= ==========================
 
 In the default build a data bank takes 64 ``fakeregfile_128x64`` tiles, a
-tag copy 20, and the replay queue data 7 ``fakeregfile_32x46`` tiles.
+tag copy 20 and the PLRU array 4. The replay queue data takes 7
+``fakeregfile_32x46`` tiles and each fill buffer 6. The victim data, snoop
+data slots and write buffer are registers inside their units and do not go
+through the wrapper.
 
 A tag entry holds the tag and a 3-bit state (I, S, E, O, M as in the
 interface encodings). Both tag copies take the same whole-row write in the
@@ -355,7 +363,22 @@ AMO result                    Computed at P4 and registered. P4 forwarding
                               parallel-prefix carry network, so their depth
                               after the bank read grows with the logarithm
                               of the width.
+P3 address fanout             The P3 set and line are registered in copies,
+                              all loaded from the P2 address in the same
+                              cycle. The tag write port, the write buffer
+                              and install write, the hazard compares, the
+                              MSHR allocation, the LR reservation and CLEAN
+                              pins, and the queue drop each take their own
+                              copy, and each data bank takes its own set and
+                              way copy for the read address of its tiles.
+                              No copy drives more than a few dozen loads.
 ============================= ================================================
+
+The copies carry a ``keep`` attribute on their ``always`` blocks. Yosys
+merges flops with identical inputs in ``opt_merge`` unless the flop cell
+itself is kept, and ``read_slang`` passes the attribute to the cell only from
+the ``always`` block, not from the register declaration. The checker
+``jl2_req_pipe_chk`` asserts that every copy equals the P3 address.
 
 5 Replay queue
 ==============
@@ -587,7 +610,12 @@ Protocol errors are reported by the fabric interface, the MSHR file and the
 victim buffer as a type and a line. The register block keeps one sticky bit
 per type, captures the first error, and drives ``irq``. An MSHR whose grant
 is in error installs nothing (install kind ERROR), answers its primary and
-targets with ERROR, sends CompAck and retires.
+targets with ERROR, sends CompAck and retires. Requests that park behind the
+primary of a miss are not targets of its MSHR. The error install therefore
+marks every request of its line that is parked or in flight in the replay
+queue, and a marked request is answered ERROR when it reissues, even if the
+MSHR has retired by then. A request accepted later waits for the retire and
+starts a new miss.
 
 All control registers are reset synchronously. Array contents are not
 reset. Instead, the tag array walks all sets after reset, one per cycle,
@@ -620,7 +648,9 @@ Snoop answer   Within 20 cycles of acceptance with 16 MSHRs   9 cycles at most
                busy and hits streaming, response-link stalls  (snoop_bound)
                excluded
 MSHR retire    After the last data beat, section 12.5         not yet measured
-Clock          2.78 ns (360 MHz), ASAP7 slow corner           not yet measured
+Clock          2.78 ns (360 MHz), ASAP7 slow corner           +629.6 ps slack at WC
+                                                              before placement
+                                                              (``make synth``)
 ============== ============================================== ========================
 
 12.2 Load hit
@@ -662,7 +692,9 @@ t+4   P4    Beat with forwarding, byte merge or AMO ALU, response handed to
 t+5   P5    Registered beat pushed into the write buffer and forwarded to
             an op at P4 of the same {set, way}
 t+6         Pushed beat forwarded once more from its register
-===== ===== ================================================================== A younger access to the same beat takes the P5 result, or
+===== ===== ==================================================================
+
+A younger access to the same beat takes the P5 result, or
 the beat pushed one cycle earlier, at P4, so dependent stores and AMOs run
 back to back. Ops that push are held at P0 only while ``wb_hold`` is high.
 

@@ -41,8 +41,8 @@ flow places and routes within the run time and memory of one machine.
 2 Register-file macros
 ======================
 
-``jl2_sram_1r1w`` keeps arrays of up to 4096 bits as flops and builds larger
-ones from the ASAP7 register-file macros ``fakeregfile_128x64``,
+``jl2_sram_1r1w`` keeps arrays of up to 1024 bits (``JL2_FLOP_RAM_BITS``) as
+flops and builds larger ones from the ASAP7 register-file macros ``fakeregfile_128x64``,
 ``fakeregfile_64x64`` and ``fakeregfile_32x46``. Synthesis treats the macros
 as black boxes. Their LEF and Liberty views come from the platform through
 ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, and their GDS is allowed to be
@@ -94,10 +94,17 @@ BC     RVT FF, 0.77 V, 25 C             Hold
 =========================
 
 ``make synth`` times each netlist with OpenSTA at WC (``syn/synth_timing.tcl``)
-and prints the cell count, area, macro count, worst setup slack, total
-negative slack and the 20 worst endpoints with their start point and logic
-depth. The depth counts the cells between the launching flop, macro or input
-and the endpoint, buffers and inverters included.
+and prints the cell and flop counts, area, macro count, worst setup slack,
+total negative slack and the 20 worst endpoints with their start point and
+logic depth. The depth counts the cells between the launching flop, macro or
+input and the endpoint, buffers and inverters included.
+
+``make synth-paths`` lists the 3000 worst endpoints of each synthesized build
+(``JL2_PATH_COUNT`` sets the number) with the cells of each path
+(``syn/synth_paths.tcl``). ``syn/path_groups.py`` then groups them by the RTL
+unit of the start and end point and prints the worst path of each group. A
+port as start or end unit is a top-level input or output, and a unit ending
+in ``_ram`` is a register-file tile of that unit.
 
 Paths from ``rst_n`` are left out of this analysis. The reset is synchronous
 and reaches the reset gate of every flop as one net, which the flow buffers
@@ -109,36 +116,34 @@ the SDC, and ``make pnr`` times the reset paths with all others.
 =========
 
 The synthesis results are listed below. They were measured by ``make synth``
-on the RTL of commit 3dee1b8, before the request pipeline was split into
-``jl2_req_arb``, ``jl2_req_lookup`` and ``jl2_req_book``. The current RTL has
-not yet been measured.
+on the RTL of commit 2ad5991, which registers the P3 address in one copy per
+consumer group. The later error answer of parked requests (commits 7da404b
+and a8eb70a, in ``jl2_replay_q``, ``jl2_req_decide`` and ``jl2_req_pipe``)
+has not been synthesized.
 
 ============================ ================ ================
 Figure                       default          layout
 ============================ ================ ================
-Cells                        280,102          228,617
-Flops                        36,280           32,582
-Area                         117,881.5 um2    41,478.7 um2
-Macros                       303              45
-Worst setup slack, WC        -1760.3 ps       +681.8 ps
-Total negative slack, WC     -10,891,942 ps   0 ps
+Cells                        215,842          184,536
+Flops                        24,168           24,009
+Area                         111,276.1 um2    36,248.3 um2
+Macros                       319              57
+Worst setup slack, WC        +629.6 ps        +593.7 ps
+Total negative slack, WC     0 ps             0 ps
 ============================ ================ ================
 
-The layout build meets the clock before placement. Its worst endpoints are
-the combinational APB read path from ``s_apb_paddr`` to ``s_apb_prdata``
-(depth 8 to 10) and the core request strobes into the core interface
-counters (depth 28).
+Both builds meet the clock before placement. In both, the worst endpoints
+are the combinational APB read path from ``s_apb_paddr`` to ``s_apb_prdata``
+(depth 8 to 11), which has 1112 ps between the two external delays. The
+macro counts include the MSHR fill buffers, which are register-file tiles
+since the flop limit of ``jl2_sram_1r1w`` is 1024 bits, and in the default
+build the PLRU array (4 tiles).
 
-The default build misses the clock by 1760.3 ps. Every one of its 3000
-worst endpoints starts at a set bit of the P3 address in ``jl2_req_pipe``
-(``p3_addr_reg[7]`` to ``[10]``). The worst paths end at the write address
-of the tag tiles with a depth of only 8, so the delay is in the load of one
-unbuffered flop output rather than in logic. The netlist was also buffered
-by the flow's ``repair_design`` with wire-load models and no placement and
-timed again at WC. It then met the clock with +571.0 ps of worst slack, the
-worst path running from ``p3_alloc_reg`` in ``jl2_req_pipe`` to an MSHR entry
-valid flag. That check is not part of ``make synth``, and the figures after
-placement are still to be measured.
+The RTL before the P3 address copies (commit 35d1fae) missed the clock in
+the default build by 1740.2 ps (TNS -10,750,445 ps). All 3000 worst
+endpoints of that build started at ``p3_addr_reg[7]`` to ``[10]`` in
+``jl2_req_pipe``, a flop output with 258 loads and 2160 ps of delay before
+any buffer. The layout build of that RTL met the clock with +572.9 ps.
 
 The layout figures are in section 7.
 
@@ -176,8 +181,8 @@ second LOAD returned the wrong bytes. On the RTL with default parameters it
 passes, with one fabric request and one CompAck. It has not been seen to
 fail on a broken netlist.
 
-The flattened layout netlist of ``make synth`` was not available for this
-release, so ``make gls`` itself was not run. The read test was run instead
+``make gls`` itself was not run for this release, because the flattened
+layout synthesis it reads did not finish in time. The read test was run instead
 on the layout build assembled from unit netlists: the ten units synthesized
 alone by the flow at CAPACITY=32768 and WAYS=4 with default queue sizes (ABC
 area script), joined by the RTL of ``jl2_top``. It passed, with one fabric
