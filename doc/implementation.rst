@@ -147,23 +147,50 @@ any buffer. The layout build of that RTL met the clock with +572.9 ps.
 
 The layout figures are in section 7.
 
-6 Gate-level reset check
-========================
+6 Gate-level tests
+==================
 
-``make gls`` simulates the synthesized layout netlist in Icarus with the
-platform cell models (``*RVT*.v`` and ``empty.v``) and the register-file
-models of ``rtl/ram/sim``. Every flop and macro starts at X, the inputs sit
-at their idle values and ``rst_n`` is held low for 8 cycles. The check
-passes when, after the first reset edge, every valid, ready and credit
-output, ``s_apb_pready`` and ``irq`` are low during reset, when all twelve
-control outputs stay known for 2000 cycles after reset, and when
-``s_core_req_ready`` rises and inbound credits are returned.
+``make gls`` simulates the synthesized layout netlist of ``make synth`` in
+Icarus with the platform cell models (``*RVT*.v`` and ``empty.v``) and the
+register-file models of ``rtl/ram/sim``. Every flop and macro starts at X.
+Two testbenches in ``dv/gls`` are run, and each prints PASS or FAIL.
 
-The check passed on the layout netlist of the RTL before the request
-pipeline split and has not been rerun on the current RTL. ``s_core_req_ready``
-rose 128 cycles after reset, at the end of the tag walk, and inbound credits
-were returned in 32 cycles. The check has not yet been seen to fail on a deliberately broken
-netlist, and no top-level test of ``dv/`` has been run on the netlist.
+The tests are listed below.
+
+=========== ==================================================================
+Test        Check
+=========== ==================================================================
+reset       The inputs sit at their idle values and ``rst_n`` is held low for
+            8 cycles. After the first reset edge, every valid, ready and
+            credit output, ``s_apb_pready`` and ``irq`` are low during reset.
+            All twelve control outputs stay known for 2000 cycles after
+            reset, ``s_core_req_ready`` rises and inbound credits are returned.
+read        A 64-byte LOAD misses and must send one ReadShared with the line
+            and node number. The testbench grants the line in E in two beats,
+            and the two response transfers must carry those beats in order.
+            An 8-byte STORE (``wstrb`` 0x0000ff00) then hits and is answered
+            OKAY, and a second 64-byte LOAD must return the merged line with
+            no further fabric request. Exactly one CompAck is expected, and
+            no writeback data, line-loss notice or interrupt.
+=========== ==================================================================
+
+The read test is the top-level test of the synthesized netlist. It was seen
+to fail on a copy of the RTL in which the core interface shifts the store
+byte mask by one byte (bytes 9 to 16 written instead of 8 to 15), where the
+second LOAD returned the wrong bytes. On the RTL with default parameters it
+passes, with one fabric request and one CompAck. It has not been seen to
+fail on a broken netlist.
+
+``make gls`` itself was not run for this release, because the flattened
+layout synthesis it reads did not finish in time. The read test was run instead
+on the layout build assembled from unit netlists: the ten units synthesized
+alone by the flow at CAPACITY=32768 and WAYS=4 with default queue sizes (ABC
+area script), joined by the RTL of ``jl2_top``. It passed, with one fabric
+request, one CompAck and 34 cycles of returned data credits. The reset test
+was started on the same netlist and had not ended when the results were
+collected. It last passed on the flattened netlist of the RTL before the
+request pipeline, snoop and fabric splits, where ``s_core_req_ready`` rose
+128 cycles after reset and inbound credits were returned in 32 cycles.
 
 7 Layout
 ========
@@ -219,3 +246,47 @@ track apart (``PLACE_PINS_ARGS``). With the default spacing of two tracks the
 Each unit is timed alone against the port budgets of section 3, so a path
 that crosses units is checked as two halves, each within its own budget.
 The sum of the halves is not checked by ``make pnr``.
+
+7.3 Results
+-----------
+
+No unit finished ``make pnr`` in this release, so no routed figure (slack
+after extraction at WC and BC, power, router DRC count) was measured. The
+runs shared an overloaded machine (load average near 30 on 8 cores), two
+flow threads each, and were stopped at the time limit. ``make pnr`` fails
+for every unit, and ``make pnr-report`` names the last step each one ended.
+
+The stage each unit reached and the last figures the flow reported are
+listed below. The slack is the worst setup or hold slack of the flow's
+metrics after the step named, with propagated clocks from the clock tree
+onwards.
+
+============== ===================== ========= ======== ========== ========
+Unit           Last step done        Setup     Hold     Core area  Util.
+                                     slack ps  slack ps um2
+============== ===================== ========= ======== ========== ========
+jl2_req_pipe   pin placement         -78.8     -2.8     14,585.6   40.3%
+jl2_mshr       clock tree            -0.004    +43.5    7,019.3    42.9%
+jl2_snoop      synthesis             .         .        .          .
+jl2_victim_buf synthesis             .         .        .          .
+jl2_data_ctrl  pin placement         +646.6    +18.3    31,409.8   40.4%
+jl2_core_if    synthesis             .         .        .          .
+jl2_fabric_if  global route          +208.8    +25.6    2,291.6    48.5%
+jl2_inv_queue  global route          +785.0    +52.0    1,056.8    44.9%
+jl2_regs       synthesis             .         .        .          .
+jl2_tag_array  global route          +1457.0   +5.5     8,501.7    21.3%
+============== ===================== ========= ======== ========== ========
+
+The figures of ``jl2_req_pipe`` and ``jl2_data_ctrl`` are from the
+floorplan, before placement and timing repair. ``jl2_req_pipe`` ended its global
+placement run (55 minutes) but not the step around it. ``jl2_data_ctrl`` was
+stopped in global placement to give its processor time to the units in
+routing. ``jl2_mshr`` misses setup by 0.004 ps after the clock tree at an
+output (``ack_line[32]``), where the output delay given from the ideal clock
+costs the whole insertion delay. ``jl2_inv_queue`` had ended the first pass
+of the detailed router (770 violations left for the later passes), and
+``jl2_fabric_if`` and ``jl2_tag_array`` were in the detailed router as well. ``jl2_snoop``,
+``jl2_victim_buf``, ``jl2_core_if`` and ``jl2_regs`` were synthesized but
+their layout was not started.
+
+Every run used the RTL of commit 35d1fae.

@@ -181,6 +181,8 @@ FLOW_STEPS = [
     ("2_1_floorplan", "floorplan"),
     ("2_2_floorplan_macro", "macro placement"),
     ("2_4_floorplan_pdn", "power grid"),
+    ("3_1_place_gp_skip_io", "placement without pins"),
+    ("3_2_place_iop", "pin placement"),
     ("3_3_place_gp", "global placement"),
     ("3_4_place_resized", "resizing"),
     ("3_5_place_dp", "detailed placement"),
@@ -192,12 +194,29 @@ FLOW_STEPS = [
 ]
 
 
+# A step is done when its result exists, newer than that of the step before
+# it. A stopped step leaves a log but no result.
+def step_result(logs, stem):
+    if stem == "1_2_yosys":
+        return Path(str(logs).replace("/logs/", "/results/")) / "1_2_yosys.v"
+    if stem == "6_report":
+        return logs / "6_report.json"
+    return Path(str(logs).replace("/logs/", "/results/")) / f"{stem}.odb"
+
+
 def stage_reached(logs):
-    reached = "not started"
+    done = "nothing"
+    done_time = 0.0
     for stem, name in FLOW_STEPS:
-        if (logs / f"{stem}.log").is_file():
-            reached = name
-    return reached
+        result = step_result(logs, stem)
+        if not result.is_file() or result.stat().st_mtime < done_time:
+            started = (logs / f"{stem}.log").is_file() or (logs / f"{stem}.tmp.log").is_file()
+            if started:
+                return f"{done}, then {name} started and did not end"
+            return done
+        done = name
+        done_time = result.stat().st_mtime
+    return done
 
 
 def last_setup_slack(logs):
@@ -259,11 +278,12 @@ def report_pnr(unit, reports):
     try:
         figures = pnr_figures(reports, logs)
     except ReportError as error:
-        print(f"pnr {unit}: not finished, reached {stage_reached(logs)}")
+        print(f"pnr {unit}: not finished")
+        print(f"  last step done   {stage_reached(logs)}")
         print(f"  {error}")
         slack = last_setup_slack(logs)
         if slack:
-            print(f"  setup slack WC   {slack[1]:.1f} ps after {slack[0]}")
+            print(f"  setup slack      {slack[1]:.1f} ps after {slack[0]}")
         return False
 
     misses = []
