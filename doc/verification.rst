@@ -1105,8 +1105,10 @@ not hide failures of the other seeds of the same test.
 
 The performance tests below were run from the testbench that ``make test``
 builds (build one, seed 1), and printed these figures. The results of
-``make formal`` are in section 6. No complete run of ``make test``,
-``make lint`` or ``make elab`` is recorded here yet.
+``make formal`` are in section 6. ``.ci/run`` on a clean clone of commit
+f87da75 passed ``make lint`` and ``make elab``, and its ``make test`` ran
+201 tests on nine builds with 200 passing. The one failure,
+``four/rand_4c +IQ_LOAD``, is listed in ``dv/tests/known_failures.txt``.
 
 ================= ========================================= =================
 Test              Figure                                    Target
@@ -1284,27 +1286,28 @@ every time.
 11.4 Regression
 ---------------
 
-``make regress REGRESS_LIST=dv/tests/rand_long.list REGRESS_JOBS=2`` was
-started on the RTL of main commit f58ac5f. A testbench build took 30 to 33
-minutes at load averages near 30, so its six builds could not finish in
-the time left. The builds sets4k, sets64, small and tiny were stopped, and
-the seeds of the two finished builds were run with the same script and
-settings (``dv/tb/run_tests.sh``, two runs at a time, 3,600 s per run). The
-results are listed below. The remaining 75 seeds were not run on this RTL,
-and neither were ``dv/tests/fence_long.list`` and
-``dv/tests/maint_long.list``. All 105 seeds had passed in the earlier
-round, on the RTL before the pipeline, snoop and fabric splits.
+``dv/tb/run_tests.sh`` was run with the regression lists
+``dv/tests/rand_long.list`` and ``dv/tests/maint_long.list`` on the
+testbench builds of a clean clone of commit f87da75 (the builds of its
+``.ci/run``), three runs at a time with 3,600 s per run, which is what
+``make regress`` runs for those two lists. All 117 runs passed, as listed
+below. ``dv/tests/fence_long.list`` (10,000 iterations per run) was not run
+on this RTL.
 
-====== ======= ============== ====== ====== =======
-Build  Test    Seeds          Passed Failed Not run
-====== ======= ============== ====== ====== =======
-four   rand_4c 101 to 115     15     0      0
-large  rand_2c 101 to 115     15     0      0
-sets64 rand_4c 101 to 115     0      0      15
-small  rand_2c 101 to 120     0      0      20
-sets4k rand_2c 101 to 120     0      0      20
-tiny   rand_2c 101 to 120     0      0      20
-====== ======= ============== ====== ====== =======
+====== ============ ================================ ====== ======
+Build  Test         Seeds                            Passed Failed
+====== ============ ================================ ====== ======
+four   rand_4c      101 to 115, 3,000 ops            15     0
+sets64 rand_4c      101 to 115, 3,000 ops            15     0
+small  rand_2c      101 to 120, 3,000 ops            20     0
+large  rand_2c      101 to 115, 3,000 ops            15     0
+sets4k rand_2c      101 to 120, 3,000 ops            20     0
+tiny   rand_2c      101 to 120, 3,000 ops            20     0
+four   maint_rand   1, and 3 to 6 at 3,000 ops       5      0
+two    maint_queued 3 to 5                           3      0
+two    maint_cross  3 to 5                           3      0
+large  ram_tiles    1                                1      0
+====== ============ ================================ ====== ======
 
 11.5 Mutants
 ------------

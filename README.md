@@ -74,19 +74,25 @@ line "N passed, N failed".
 | `make regress` | Long random seeds of every `dv/tests/*_long.list` | outside CI |
 | `make model` | Murphi protocol and pipeline models with rumur | outside CI |
 | `make formal` | SymbiYosys proofs of the four properties on two caches of two sets, two ways and two MSHRs | outside CI |
+| `make eqy` | eqy equivalence proofs of the mutant rows listed in `dv/formal/eqy/rows.list` | outside CI |
 | `make coverage` | Line, branch and functional coverage over the `make test` lists | outside CI |
-| `make synth` | OpenROAD flow synthesis and OpenSTA timing at the slow corner, default and layout builds | outside CI |
-| `make pnr` | Placement and routing of the 32 KiB, 4-way build (see below) | outside CI |
-| `make gls` | Reset of the synthesized layout netlist from unknown state in Icarus | outside CI |
+| `make synth` | OpenROAD flow synthesis and OpenSTA timing at the slow corner, default and layout builds (`make synth-paths` groups the worst paths by unit) | outside CI |
+| `make pnr` | Placement and routing of the 32 KiB, 4-way build unit by unit (see below); `make pnr-report` prints the step each unit reached | outside CI |
+| `make gls` | Reset and read tests of the synthesized layout netlist from unknown state in Icarus | outside CI |
 
-`make pnr` runs a 32 KiB, 4-way build (CAPACITY=32768, WAYS=4) with the
-register-file macros, from the same flow configuration (`syn/config.mk`) and
-SDC (`syn/jl2_top.sdc`) as `make synth`. Because that build synthesizes to
-228,617 cells, `make pnr` also sets MSHRS=4, IQ_DEPTH=0, VICTIMS=2,
-SNOOP_DEPTH=2 and PADDR_WIDTH=32 (109,874 cells), as described in
-`doc/implementation.rst`.
+`make pnr` lays out the 32 KiB, 4-way build (CAPACITY=32768, WAYS=4) with
+the register-file macros, from the same flow configuration (`syn/config.mk`)
+and SDC (`syn/jl2_top.sdc`) as `make synth`. That build synthesizes to about
+185,000 cells, past what the flow lays out whole on one machine, so each of
+the ten units instanced by `jl2_top` is laid out as its own top, with its
+RAM macros inside it. `jl2_mshr` and `jl2_req_pipe` run with MSHRS=4 and
+`jl2_snoop` with SNOOP_DEPTH=2, the smallest tested sizes, to stay near
+40,000 cells. `doc/implementation.rst` section 7 gives the partition.
 
 ## Measured results
+
+This is release 1.0. Every target below is the requirement's figure. The
+misses are listed under known issues.
 
 The performance figures below were measured by `make test`, by the test
 named in each row.
@@ -99,74 +105,95 @@ named in each row.
 | Snoop answered after acceptance, all MSHRs busy | at most 20 cycles | 9 (16 MSHRs), 8 (4), 9 (32) | `snoop_bound` on one, small, large |
 
 The timing figures were measured by `make synth` at the slow corner (WC)
-against 2,778 ps, before placement, on the RTL before the request pipeline,
-snoop and fabric splits of this release. The split RTL has not been
-synthesized.
+against 2,778 ps, before placement, on the RTL of commit 2ad5991. The error
+answer of parked requests and the shared queue-match and lowest-index pick
+modules came later and have not been synthesized.
 
 | Build | Cells | Flops | Macros | Worst setup slack | TNS |
 |---|---|---|---|---|---|
-| default (256 KiB, 8 ways) | 280,102 | 36,280 | 303 | -1,760.3 ps | -10,891,942 ps |
-| layout (32 KiB, 4 ways) | 228,617 | 32,582 | 45 | +681.8 ps | 0 |
+| default (256 KiB, 8 ways) | 215,842 | 24,168 | 319 | +629.6 ps | 0 |
+| layout (32 KiB, 4 ways) | 184,536 | 24,009 | 57 | +593.7 ps | 0 |
 
-Every failing endpoint of the default build starts at `p3_addr_reg[10:7]` of
-the request pipeline, which drives the write address of every tag tile
-through eight cells. With the flow's `repair_design` buffering (run by hand,
-not part of `make synth`) the same netlist times at +571.0 ps.
+The worst paths of both builds are the combinational APB read from
+`s_apb_paddr` to `s_apb_prdata`. The worst path from a register is the data
+bank write-row select, +992.4 ps in the default build.
+
+The layout units reached the steps below in `make pnr` (RTL of commit
+35d1fae), as printed by `make pnr-report`. No unit has been routed to the
+end, so no sign-off figure (slack after extraction at both corners, power,
+router DRC count) exists.
+
+| Unit | Last step done | Setup slack | Hold slack |
+|---|---|---|---|
+| `jl2_fabric_if` | global route | +208.8 ps | +25.6 ps |
+| `jl2_inv_queue` | global route | +785.0 ps | +52.0 ps |
+| `jl2_tag_array` | global route | +1,457.0 ps | +5.5 ps |
+| `jl2_mshr` (MSHRS=4) | clock tree | -0.004 ps | +43.5 ps |
+| `jl2_req_pipe` (MSHRS=4) | floorplan | -78.8 ps | -2.8 ps |
+| `jl2_data_ctrl` | floorplan | +646.6 ps | +18.3 ps |
+| `jl2_snoop`, `jl2_victim_buf`, `jl2_core_if`, `jl2_regs` | synthesis | | |
 
 Other runs, each with its target:
 
 | Run | Result |
 |---|---|
-| `make test` | 189 tests on nine builds, 182 passed, 7 failed, all 7 listed in `dv/tests/known_failures.txt`; 11 minutes 13 seconds on 8 cores |
+| `make test` | 201 tests on nine builds, 200 passed, 1 failed (`four/rand_4c +IQ_LOAD`, listed in `dv/tests/known_failures.txt`); lint and test took about 20 minutes of `.ci/run` on 8 cores shared with layout runs |
 | `make model` | four rumur runs pass with no error and no deadlock: protocol at three caches and two lines with two open transactions (4,418,602 states), one line, a pair, and the pipeline (2,941,384 states) |
-| `make formal` | "no message for a queued line" proved by k-induction; single ownership, dirty data once and the MSHR retire bound bounded to depths 20, 23 and 28 |
-| `make coverage` (one and small builds, earlier RTL) | 95.8% of RTL lines, 92.1% of branches, 91 of 132 cover bins |
-| `make regress` | 105 long random seeds over six builds passed (run list by list, before this release's RTL changes) |
-| `make gls` | the layout netlist (RTL before the splits) leaves reset with every control output known |
-| `make mutants` | 52 deliberate test bugs: 36 killed, 14 survive (listed below), 2 lost their lines |
+| `make formal` | "no message for a queued line" proved by k-induction (depth 6); single ownership and dirty data once bounded to depth 23, the MSHR retire bound to depth 34 (induction undecided, abc pdr without result in 1,200 s); five harness invariants hold to depth 22 |
+| `make coverage` (one, two, small, tiny; RTL of 35d1fae) | 99.1% of RTL lines, 97.8% of branches, 126 of 132 cover bins; the lines not reached and their reasons are in `doc/verification.rst` |
+| `make regress` (rand and maint lists) | 117 runs passed, 0 failed: 105 long seeds of the random multi-cache tests over six builds and 12 long maintenance runs, on the builds of a clean clone of f87da75; the fence list was not run |
+| `make eqy` | mutant rows 24 and 26 proved equivalent in all five shipped builds |
+| `make gls` | the read test passed on the ten unit netlists of the layout build joined by the RTL of `jl2_top`; `make gls` itself was not run on the current RTL |
+| `make mutants` | 57 deliberate test bugs: 45 killed, 8 survive (19, 21, 23, 29, 31 and 47, and 39 and 40 waived), 2 proved equivalent by `make eqy`, 2 lost their lines; every row ran in `.ci/run` of f87da75, and row 35, which was then on the wrong one of two equal lines, was moved to its line and rerun (killed) |
 
 ## Known issues
 
-- `err_mshr_targets` fails: requests merged behind an MSHR that ends in a
-  protocol error start a new miss and are answered OKAY, where the
-  specification answers every merged target with ERROR.
-- `fence_mp_nofence` (builds two, iq1, small) and `fence_mp` seed 2 stall a
-  core request of cache 1 when the second writer-reader pair starts. It is
-  not yet known whether the test's hold of the home's snoops or the design
-  causes the stall.
+- `make pnr` has not completed any unit. Three units reached global route
+  with positive setup and hold slack, `jl2_mshr` the clock tree, two units
+  the floorplan, and four units were synthesized only, because the runs
+  shared an overloaded machine. This is the second layout attempt. Routing,
+  DRC, power and sign-off slack at both corners are not measured.
+- Paths that cross units are timed only as two halves, each within its port
+  budget, because the layout is done unit by unit. `jl2_mshr` misses setup
+  by 0.004 ps after the clock tree at `ack_line[32]`, because output delays
+  are given from the ideal clock.
+- `jl2_req_pipe` is laid out at 41,483 cells, slightly past 40,000, and is
+  not split further.
+- The last RTL changes (error answer of parked requests, `jl2_iq_match`,
+  `jl2_low_pick`) have not been synthesized, and `make gls` has not run on
+  the current RTL. The read test of `make gls` has not been seen to fail on
+  a broken netlist.
+- The two RAM write-address selects (tag walk and data bank write row),
+  which drive 40 and 64 tiles, are left for the flow to buffer after
+  placement.
+- SymbiYosys proves one of the four properties. Single ownership, dirty data
+  once and the retire bound end as bounded checks (depths 23, 23, 34) after
+  the second attempt, because their inductions need invariants over the
+  request pipeline and MSHR phases that the harness does not name. "Dirty
+  data once" has no bound SVA in Verilator.
+- Mutants 19, 21, 23, 29, 31 and 47 survive their tests and have no
+  equivalence proof on the current RTL. Rows 39 and 40 are the two waived
+  survivors, because each MSHR's own 64-cycle count ends the LR hold. The
+  reasons are in `doc/verification.rst` section 11.5.
 - Mutant 31 (a FENCE that does not wait for its marked entries) survives
-  `fence_mp`, because the marked entries are applied urgently ahead of the
-  later load in every run, so the wait is not seen at the ports.
-- The loaded-queue mode of the random tests (`+IQ_LOAD`) peaks at 4 of 8
-  entries and does not fill the invalidation queue yet.
-- `maint_rand` seed 1 (build four) fails two checks because its settle wait
-  can take another eviction message for the INVAL's own EvictClean, a flaw of
-  the test's rule. `maint_cross` has not been rerun since its memory check
-  was limited to SnpShared crossings.
-- The aged-install test reaches about 0.6 snoop ops per cycle, because eight
-  snoop credits cannot keep a stream at every cycle from the ports.
-- No test raises the UPG_LOST error.
-- Mutants 10, 15, 19, 21, 23, 24, 25, 26, 29, 31, 39, 40, 44 and 47 of
-  `dv/mutants/mutants.tsv` survive their tests. None has a new test or an
-  equivalence proof yet. The reason for each is in `doc/verification.rst`.
-- The default build misses 2,778 ps before placement by 1,760 ps on the fanout
-  of `p3_addr_reg`. The request pipeline after its restructuring has not been
-  synthesized.
-- `make pnr` has not completed a run. Its floorplan of the reduced build
-  (core area 63,771.9 um2 at 40% utilization) was reached, and placement was
-  stopped for lack of time and memory. The 32 KiB, 4-way build with default
-  queues (228,617 cells) is past what the flow lays out on one machine in
-  hours.
-- The MSHR fill buffers (2 x 4,096 bits) are kept in flops because arrays of
-  up to 4,096 bits stay flops in the RAM wrapper.
-- SymbiYosys proves one of the four properties. The other three end as
-  bounded checks because the invariants for induction are not written, and
-  abc pdr does not run on the harness (the AIGER export stops on x bits).
-- The three-cache, two-line Murphi run allows at most two open transactions,
-  and the protocol and pipeline runs take longer than five minutes on a
-  loaded machine (520 s and 746 s of CPU time).
-- Coverage was measured on the one and small builds and on RTL before this
-  release. A full `make coverage` has not been run.
+  `fence_mp`, because the marked entries are applied while the FENCE waits
+  for earlier hits to respond.
+- `rand_4c +IQ_LOAD` on build four peaks at 7 of 8 queue entries, so the
+  loaded-queue mode does not fill a queue with four caches yet (a listed
+  known failure). The mode has not run on large, sets64, sets4k or tiny.
+- `fence_mp_nofence` cannot show reordering at IQ_DEPTH 1, because a single
+  entry fills the queue and is promoted above core requests.
+- `make regress` was last run without `fence_long.list` (10,000-iteration
+  fence runs). `ram_tiles` on the large build runs only in `make regress`.
+- Coverage was measured on four of the nine builds, on RTL before this
+  release's last changes.
+- `maint_cross` (its new memory checks) and `maint_pinned_miss` have not
+  been seen to fail on a broken copy of the design.
+- An LR merged behind another request's miss gets no CompAck hold, so its
+  SC can fail when another cache writes the line (specified behaviour).
+- The three-cache, two-line Murphi run allows at most two open
+  transactions, and the protocol and pipeline runs take longer than five
+  minutes on a loaded machine (520 s and 746 s of CPU time).
 - The reference model merges byte-masked stores exactly only on lines that a
   single cache writes, so the random multi-cache test uses whole-word strobes
   on shared lines. Its stale-read allowance for a queued invalidation is
@@ -174,8 +201,7 @@ Other runs, each with its target:
 - `s_core_req_ready` and `s_core_rsp_valid` are gated by `rst_n` so that they
   are low in the first reset cycle, because no synchronously reset register
   is low in that cycle.
-- `jl2_req_pipe.v` is 1,261 lines, most of them ports and instance wiring
-  (589 lines of logic).
-- `.ci/run` took 29 minutes 46 seconds from a clean clone on an 8-core
-  machine (`make test` about 11 minutes, `make mutants` about 19), against an
-  aim of ten minutes.
+- `jl2_req_pipe.v` is 1,335 lines, most of them ports and instance
+  wiring.
+- `.ci/run` takes about half an hour from a clean clone on an 8-core
+  machine, against an aim of ten minutes for lint, test and elab.
