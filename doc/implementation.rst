@@ -250,16 +250,40 @@ The sum of the halves is not checked by ``make pnr``.
 7.3 Results
 -----------
 
-No unit finished ``make pnr`` in this release, so no routed figure (slack
-after extraction at WC and BC, power, router DRC count) was measured. The
-runs shared an overloaded machine (load average near 30 on 8 cores), two
-flow threads each, and were stopped at the time limit. ``make pnr`` fails
-for every unit, and ``make pnr-report`` names the last step each one ended.
+Two units have been laid out to the end: ``jl2_inv_queue`` and
+``jl2_tag_array`` are routed with no router DRC violation and meet setup
+and hold at both corners. Their figures, printed by ``syn/report.py`` (the
+script behind ``make pnr-report``), are listed below. Neither unit's RTL
+changed after commit 35d1fae, on which they ran.
 
-The stage each unit reached and the last figures the flow reported are
-listed below. The slack is the worst setup or hold slack of the flow's
-metrics after the step named, with propagated clocks from the clock tree
-onwards.
+========================= ================= =================
+Figure                    jl2_inv_queue     jl2_tag_array
+========================= ================= =================
+Setup slack, WC           +802.1 ps         +1474.5 ps
+Hold slack, WC            +67.1 ps          +40.8 ps
+Setup slack, BC           +966.8 ps         +1577.8 ps
+Hold slack, BC            +50.9 ps          +8.9 ps
+Total negative slack      0 ps              0 ps
+Core area                 1056.8 um2        8501.7 um2
+Utilization               44.9%             21.3%
+Standard cells            3895              2331
+Macros                    0                 6
+Power, WC                 0.463 mW          12.500 mW
+Power, BC                 0.731 mW          12.600 mW
+Router DRC violations     0                 0
+========================= ================= =================
+
+The ``make pnr`` runs were stopped at the time limit while these two units
+and ``jl2_fabric_if`` were in the detailed router, on a machine at a load
+average near 30. The three were then taken on from their global route with
+the flow's own step targets (``do-5_2_route`` to ``do-6_report`` and
+``do-gds``) and one thread each, which is the same flow as ``make pnr`` with
+its steps named one by one.
+
+The other units did not finish. The stage each reached and the last figures
+the flow reported are listed below. The slack is the worst setup or hold
+slack of the flow's metrics after the step named, with propagated clocks
+from the clock tree onwards.
 
 ============== ===================== ========= ======== ========== ========
 Unit           Last step done        Setup     Hold     Core area  Util.
@@ -272,21 +296,19 @@ jl2_victim_buf synthesis             .         .        .          .
 jl2_data_ctrl  pin placement         +646.6    +18.3    31,409.8   40.4%
 jl2_core_if    synthesis             .         .        .          .
 jl2_fabric_if  global route          +208.8    +25.6    2,291.6    48.5%
-jl2_inv_queue  global route          +785.0    +52.0    1,056.8    44.9%
 jl2_regs       synthesis             .         .        .          .
-jl2_tag_array  global route          +1457.0   +5.5     8,501.7    21.3%
 ============== ===================== ========= ======== ========== ========
 
 The figures of ``jl2_req_pipe`` and ``jl2_data_ctrl`` are from the
-floorplan, before placement and timing repair. ``jl2_req_pipe`` ended its global
-placement run (55 minutes) but not the step around it. ``jl2_data_ctrl`` was
-stopped in global placement to give its processor time to the units in
-routing. ``jl2_mshr`` misses setup by 0.004 ps after the clock tree at an
-output (``ack_line[32]``), where the output delay given from the ideal clock
-costs the whole insertion delay. ``jl2_inv_queue`` had ended the first pass
-of the detailed router (770 violations left for the later passes), and
-``jl2_fabric_if`` and ``jl2_tag_array`` were in the detailed router as well. ``jl2_snoop``,
-``jl2_victim_buf``, ``jl2_core_if`` and ``jl2_regs`` were synthesized but
-their layout was not started.
+floorplan, before placement and timing repair. ``jl2_req_pipe`` ended its
+global placement run (55 minutes) but not the step around it.
+``jl2_data_ctrl`` was stopped in global placement to give its processor time
+to the units in routing. ``jl2_mshr`` misses setup by 0.004 ps after the
+clock tree at an output (``ack_line[32]``), where the output delay given
+from the ideal clock costs the whole insertion delay. ``jl2_fabric_if`` was
+still in the detailed router at the end of this release's work (450
+violations left after its latest pass). ``jl2_snoop``, ``jl2_victim_buf``,
+``jl2_core_if`` and ``jl2_regs`` were synthesized but their layout was not
+started.
 
 Every run used the RTL of commit 35d1fae.

@@ -118,20 +118,21 @@ The worst paths of both builds are the combinational APB read from
 `s_apb_paddr` to `s_apb_prdata`. The worst path from a register is the data
 bank write-row select, +992.4 ps in the default build.
 
-The layout units reached the steps below in `make pnr` (RTL of commit
-35d1fae), as printed by `make pnr-report`. No unit has been routed to the
-end, so no sign-off figure (slack after extraction at both corners, power,
-router DRC count) exists.
+The layout units reached the steps below (RTL of commit 35d1fae), as
+printed by `syn/report.py`, the script of `make pnr-report`. Two units are
+routed with no DRC violation and meet setup and hold at both corners. The
+others have no sign-off figure (slack after routing at both corners, power,
+router DRC count).
 
-| Unit | Last step done | Setup slack | Hold slack |
-|---|---|---|---|
-| `jl2_fabric_if` | global route | +208.8 ps | +25.6 ps |
-| `jl2_inv_queue` | global route | +785.0 ps | +52.0 ps |
-| `jl2_tag_array` | global route | +1,457.0 ps | +5.5 ps |
-| `jl2_mshr` (MSHRS=4) | clock tree | -0.004 ps | +43.5 ps |
-| `jl2_req_pipe` (MSHRS=4) | floorplan | -78.8 ps | -2.8 ps |
-| `jl2_data_ctrl` | floorplan | +646.6 ps | +18.3 ps |
-| `jl2_snoop`, `jl2_victim_buf`, `jl2_core_if`, `jl2_regs` | synthesis | | |
+| Unit | Last step done | Setup slack WC / BC | Hold slack WC / BC | Power WC | DRC |
+|---|---|---|---|---|---|
+| `jl2_inv_queue` | GDS | +802.1 / +966.8 ps | +67.1 / +50.9 ps | 0.463 mW | 0 |
+| `jl2_tag_array` (6 macros) | GDS | +1,474.5 / +1,577.8 ps | +40.8 / +8.9 ps | 12.500 mW | 0 |
+| `jl2_fabric_if` | global route | +208.8 ps | +25.6 ps | | |
+| `jl2_mshr` (MSHRS=4) | clock tree | -0.004 ps | +43.5 ps | | |
+| `jl2_req_pipe` (MSHRS=4) | floorplan | -78.8 ps | -2.8 ps | | |
+| `jl2_data_ctrl` | floorplan | +646.6 ps | +18.3 ps | | |
+| `jl2_snoop`, `jl2_victim_buf`, `jl2_core_if`, `jl2_regs` | synthesis | | | | |
 
 Other runs, each with its target:
 
@@ -148,11 +149,12 @@ Other runs, each with its target:
 
 ## Known issues
 
-- `make pnr` has not completed any unit. Three units reached global route
-  with positive setup and hold slack, `jl2_mshr` the clock tree, two units
-  the floorplan, and four units were synthesized only, because the runs
-  shared an overloaded machine. This is the second layout attempt. Routing,
-  DRC, power and sign-off slack at both corners are not measured.
+- `make pnr` has completed two of ten units (`jl2_inv_queue` and
+  `jl2_tag_array`, both met). `jl2_fabric_if` reached detailed routing,
+  `jl2_mshr` the clock tree, two units the floorplan, and four units were
+  synthesized only, because the runs shared an overloaded machine. This is
+  the second layout attempt. Routing, DRC, power and sign-off slack of the
+  other eight units are not measured.
 - Paths that cross units are timed only as two halves, each within its port
   budget, because the layout is done unit by unit. `jl2_mshr` misses setup
   by 0.004 ps after the clock tree at `ack_line[32]`, because output delays
