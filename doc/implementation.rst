@@ -250,31 +250,33 @@ The sum of the halves is not checked by ``make pnr``.
 7.3 Results
 -----------
 
-Two units have been laid out to the end: ``jl2_inv_queue`` and
-``jl2_tag_array`` are routed with no router DRC violation and meet setup
-and hold at both corners. Their figures, printed by ``syn/report.py`` (the
-script behind ``make pnr-report``), are listed below. Neither unit's RTL
-changed after commit 35d1fae, on which they ran.
+Three units have been laid out to the end: ``jl2_inv_queue``,
+``jl2_tag_array`` and ``jl2_fabric_if`` are routed with no router DRC
+violation and meet setup and hold at both corners. Their figures, printed
+by ``syn/report.py`` (the script behind ``make pnr-report``), are listed
+below. They ran on commit 35d1fae. The RTL of the first two has not changed
+since, and ``jl2_fabric_if`` has since moved its queue line match into
+``jl2_iq_match``.
 
-========================= ================= =================
-Figure                    jl2_inv_queue     jl2_tag_array
-========================= ================= =================
-Setup slack, WC           +802.1 ps         +1474.5 ps
-Hold slack, WC            +67.1 ps          +40.8 ps
-Setup slack, BC           +966.8 ps         +1577.8 ps
-Hold slack, BC            +50.9 ps          +8.9 ps
-Total negative slack      0 ps              0 ps
-Core area                 1056.8 um2        8501.7 um2
-Utilization               44.9%             21.3%
-Standard cells            3895              2331
-Macros                    0                 6
-Power, WC                 0.463 mW          12.500 mW
-Power, BC                 0.731 mW          12.600 mW
-Router DRC violations     0                 0
-========================= ================= =================
+========================= ============= ============= =============
+Figure                    jl2_inv_queue jl2_tag_array jl2_fabric_if
+========================= ============= ============= =============
+Setup slack, WC           +802.1 ps     +1474.5 ps    +232.9 ps
+Hold slack, WC            +67.1 ps      +40.8 ps      +27.2 ps
+Setup slack, BC           +966.8 ps     +1577.8 ps    +695.4 ps
+Hold slack, BC            +50.9 ps      +8.9 ps       +32.0 ps
+Total negative slack      0 ps          0 ps          0 ps
+Core area                 1056.8 um2    8501.7 um2    2291.6 um2
+Utilization               44.9%         21.3%         48.5%
+Standard cells            3895          2331          9054
+Macros                    0             6             0
+Power, WC                 0.463 mW      12.500 mW     2.310 mW
+Power, BC                 0.731 mW      12.600 mW     3.680 mW
+Router DRC violations     0             0             0
+========================= ============= ============= =============
 
-The ``make pnr`` runs were stopped at the time limit while these two units
-and ``jl2_fabric_if`` were in the detailed router, on a machine at a load
+The ``make pnr`` runs were stopped at the time limit while these three
+units were in the detailed router, on a machine at a load
 average near 30. The three were then taken on from their global route with
 the flow's own step targets (``do-5_2_route`` to ``do-6_report`` and
 ``do-gds``) and one thread each, which is the same flow as ``make pnr`` with
@@ -295,7 +297,6 @@ jl2_snoop      synthesis             .         .        .          .
 jl2_victim_buf synthesis             .         .        .          .
 jl2_data_ctrl  pin placement         +646.6    +18.3    31,409.8   40.4%
 jl2_core_if    synthesis             .         .        .          .
-jl2_fabric_if  global route          +208.8    +25.6    2,291.6    48.5%
 jl2_regs       synthesis             .         .        .          .
 ============== ===================== ========= ======== ========== ========
 
@@ -305,9 +306,7 @@ global placement run (55 minutes) but not the step around it.
 ``jl2_data_ctrl`` was stopped in global placement to give its processor time
 to the units in routing. ``jl2_mshr`` misses setup by 0.004 ps after the
 clock tree at an output (``ack_line[32]``), where the output delay given
-from the ideal clock costs the whole insertion delay. ``jl2_fabric_if`` was
-still in the detailed router at the end of this release's work (450
-violations left after its latest pass). ``jl2_snoop``, ``jl2_victim_buf``,
+from the ideal clock costs the whole insertion delay. ``jl2_snoop``, ``jl2_victim_buf``,
 ``jl2_core_if`` and ``jl2_regs`` were synthesized but their layout was not
 started.
 

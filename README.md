@@ -119,7 +119,7 @@ The worst paths of both builds are the combinational APB read from
 bank write-row select, +992.4 ps in the default build.
 
 The layout units reached the steps below (RTL of commit 35d1fae), as
-printed by `syn/report.py`, the script of `make pnr-report`. Two units are
+printed by `syn/report.py`, the script of `make pnr-report`. Three units are
 routed with no DRC violation and meet setup and hold at both corners. The
 others have no sign-off figure (slack after routing at both corners, power,
 router DRC count).
@@ -128,7 +128,7 @@ router DRC count).
 |---|---|---|---|---|---|
 | `jl2_inv_queue` | GDS | +802.1 / +966.8 ps | +67.1 / +50.9 ps | 0.463 mW | 0 |
 | `jl2_tag_array` (6 macros) | GDS | +1,474.5 / +1,577.8 ps | +40.8 / +8.9 ps | 12.500 mW | 0 |
-| `jl2_fabric_if` | global route | +208.8 ps | +25.6 ps | | |
+| `jl2_fabric_if` | GDS | +232.9 / +695.4 ps | +27.2 / +32.0 ps | 2.310 mW | 0 |
 | `jl2_mshr` (MSHRS=4) | clock tree | -0.004 ps | +43.5 ps | | |
 | `jl2_req_pipe` (MSHRS=4) | floorplan | -78.8 ps | -2.8 ps | | |
 | `jl2_data_ctrl` | floorplan | +646.6 ps | +18.3 ps | | |
@@ -149,12 +149,12 @@ Other runs, each with its target:
 
 ## Known issues
 
-- `make pnr` has completed two of ten units (`jl2_inv_queue` and
-  `jl2_tag_array`, both met). `jl2_fabric_if` reached detailed routing,
-  `jl2_mshr` the clock tree, two units the floorplan, and four units were
+- `make pnr` has completed three of ten units (`jl2_inv_queue`,
+  `jl2_tag_array` and `jl2_fabric_if`, all met; `jl2_fabric_if` on the RTL
+  before its queue match moved into `jl2_iq_match`). `jl2_mshr` the clock tree, two units the floorplan, and four units were
   synthesized only, because the runs shared an overloaded machine. This is
   the second layout attempt. Routing, DRC, power and sign-off slack of the
-  other eight units are not measured.
+  other seven units are not measured.
 - Paths that cross units are timed only as two halves, each within its port
   budget, because the layout is done unit by unit. `jl2_mshr` misses setup
   by 0.004 ps after the clock tree at `ack_line[32]`, because output delays
