@@ -151,7 +151,8 @@ Other runs, each with its target:
 
 - `make pnr` has completed three of ten units (`jl2_inv_queue`,
   `jl2_tag_array` and `jl2_fabric_if`, all met; `jl2_fabric_if` on the RTL
-  before its queue match moved into `jl2_iq_match`). `jl2_mshr` the clock tree, two units the floorplan, and four units were
+  before its queue match moved into `jl2_iq_match`). `jl2_mshr` reached
+  the clock tree, two units the floorplan, and four units were
   synthesized only, because the runs shared an overloaded machine. This is
   the second layout attempt. Routing, DRC, power and sign-off slack of the
   other seven units are not measured.
