@@ -795,7 +795,7 @@ module jl2_home (
         req_crd[c]  <= 1'b0;
         crsp_crd[c] <= 1'b0;
         cdat_crd[c] <= 1'b0;
-        if (req_due[c] > 0 && !hold()) begin
+        if (req_due[c] > 0 && !hold() && !cfg.req_crd_hold[c]) begin
           req_due[c]--;
           req_lent[c]++;
           req_crd[c] <= 1'b1;

@@ -100,6 +100,7 @@ package jl2_tb_pkg;
     bit    snp_hold;          // snoops of snp_hold_line wait at the home while set
     line_t snp_hold_line;
     int    snp_hold_cache;    // cache whose snoops are held, -1 for every cache
+    bit [MAX_CACHES-1:0] req_crd_hold;  // request credits of these caches not returned while set
     bit    log_enable;        // keep the fabric message log
     int    timeout_cycles;    // watchdog of one test
   } tb_cfg_t;
@@ -124,6 +125,7 @@ package jl2_tb_pkg;
       snp_hold: 0,
       snp_hold_line: 0,
       snp_hold_cache: -1,
+      req_crd_hold: '0,
       log_enable: 1,
       timeout_cycles: 200000
   };
