@@ -54,7 +54,7 @@ R9   Replay space was checked at acceptance, so   serious  A replay slot is rese
 R10  Fill writes from a fixed delay chain held    serious  Fills wait in the fill buffer and the    snoop_bound
      the banks through a fill burst and kept               install op writes them at P3. Every bank
      snoop ops out for about 32 cycles                     access is at P3
-R11  SnpShared turned clean victims into O,       minor    Victims follow the state table           test not yet written
+R11  SnpShared turned clean victims into O,       minor    Victims follow the state table           review_victim_snp_shared
      making a second owner
 R12  A 12-bit physical address left no tag bits   minor    PADDR_WIDTH ranges from 32 to 52         make lint (builds small
      at any product size                                                                            and large)
@@ -97,8 +97,8 @@ M2   LOAD, STORE, LOAD to one line under an S     serious  CompAck waits only fo
      which waited for the STORE, which waited for          cannot serve
      the Upgrade after CompAck
 M3   With UpgradeGrant always E, PREFETCH_W on an serious  UpgradeGrant is M when the requester     make model (protocol
-     O line with a sharer, then eviction, lost             held O or an invalidated owner returned  runs), directed test not
-     the dirty data                                        dirty data (as S1)                       yet written
+     O line with a sharer, then eviction, lost             held O or an invalidated owner returned  runs),
+     the dirty data                                        dirty data (as S1)                       review_upgrade_owner_evict
 L1   CLEAN of every way of a set, then a miss to  serious  A request waiting for a free way is      clean_pin_set
      the set: the ways stayed pinned until the             also woken when a victim slot frees,
      CLEAN data left, and the miss waited for an           which releases a CLEAN pin
