@@ -42,7 +42,7 @@ R5   A ReadShared overtook an EvictClean at the   serious  The home serves one c
      valid S copy                                          request link
 R6   The invalidation queue was checked at P1     minor    The fabric interface checks the queue at jl2_sys_iq_chk,
      only, so a message decided just before a              send time                                jl2_fabric_if_chk in every
-     push was sent for a queued line                                                                test
+     push was sent for a queued line                                                                test, make formal
 R7   E to M on store hits took the single core    minor    Both tag copies have one read and one    hit_rate
      tag port and halved the store rate                    write port
 R8   An Upgrade MSHR released its way at the S    serious  The way stays reserved from allocation   rand_2c

@@ -1360,6 +1360,11 @@ target. Row 80 sends CompAck before the merged requests of a miss are
 performed, row 81 parks every request to a line without an MSHR while any
 MSHR is open, and row 82 keeps MSHR entries valid through reset.
 
+Row 100 turns every valid victim entry that a SnpShared hits into O, clean
+ones included (review row R11). It was run on its own with the steps of
+``dv/mutants/run.sh`` and is killed by review_victim_snp_shared, which finds
+the E victim in O after the snoop.
+
 The results below come from the last run of ``make mutants``, except rows
 19, 21, 23, 24, 26 and 80 to 82, which were run afterwards on their own
 with ``dv/mutants/run.sh`` against the tests now in their rows, or proved
@@ -1372,7 +1377,7 @@ which now names them.
 ========== ===== ===================================================================
 Result     Rows  Row numbers
 ========== ===== ===================================================================
-Killed     45    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82
+Killed     46    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82, 100
 Equivalent 2     24, 26
 Survived   8     19, 21, 23, 29, 31, 39, 40, 47
 Gone       2     3, 14
