@@ -76,7 +76,8 @@ Port                    Width         Dir   Meaning
 ======================= ============= ===== ==================================
 ``s_core_req_valid``    1             in    Request present
 ``s_core_req_ready``    1             out   Request can be accepted, driven
-                                            from registered state only
+                                            from registered state and
+                                            ``rst_n`` only
 ``s_core_req_op``       4             in    Operation (section 4)
 ``s_core_req_id``       6             in    Request ID, echoed in the response
 ``s_core_req_addr``     PADDR_WIDTH   in    Byte address
@@ -333,7 +334,9 @@ A request is accepted in a cycle in which ``s_core_req_valid`` and
 ``s_core_req_ready`` are both high. Once the core raises
 ``s_core_req_valid`` it must hold it and all request fields unchanged until
 the request is accepted. ``s_core_req_ready`` depends only on registered
-state, never on any input in the same cycle. It is low during reset, during
+state and ``rst_n``, never on another input in the same cycle. It is gated
+with ``rst_n``, so it is already low in the first cycle of a reset that
+arrives in mid-traffic. It is low during reset, during
 the tag-clearing walk that follows reset (section 9), from the acceptance of
 a FENCE to its response, and while the two-entry input queue is full.
 
