@@ -69,7 +69,8 @@ Request pipeline        jl2_req_pipe,     Stage registers and P3 actions, P0 arb
                         jl2_req_data,
                         jl2_replay_q,
                         jl2_amo_alu,
-                        jl2_plru
+                        jl2_plru,
+                        jl2_low_pick
 Tag array               jl2_tag_array     Core and snoop tag copies, tag-clearing walk
 Data array              jl2_data_ctrl     Four data banks, data write buffer
 MSHR file               jl2_mshr,         Miss entries, target bookkeeping, way reservation,
@@ -245,7 +246,8 @@ jl2_req_lookup  P2         MSHR line compare with the P3 allocation and
                            install forwarded, reserved ways, free MSHRs and
                            victim slots, victim-buffer and queue compares,
                            forwarded LR reservation
-jl2_req_decide  P2         Tag compare, state table, resource decision
+jl2_req_decide  P2         Tag compare, state table, resource decision,
+                           lowest free MSHR and victim slot (jl2_low_pick)
 jl2_plru        P1, P2     PLRU array, victim walk, update on hit and install
 jl2_req_book    P3         LR reservation and hold, error and CLEAN flags per
                            MSHR, CLEAN pins per victim slot

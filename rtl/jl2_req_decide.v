@@ -215,27 +215,27 @@ module jl2_req_decide #(
   endgenerate
   wire lr_victim = lr_valid && (lr_line[SET_W-1:0] == op_set) && lr_way_match[plru_way];
 
-  reg [MSHR_W-1:0] free_mshr;
-  reg [VIC_W-1:0] free_vic;
-  integer k;
+  // Free entries, lowest index first
+  wire any_mshr;
+  wire any_vic;
+  wire [MSHR_W-1:0] free_mshr;
+  wire [VIC_W-1:0] free_vic;
 
-  always @(*) begin
-    free_mshr = {MSHR_W{1'b0}};
-    for (k = MSHRS - 1; k >= 0; k = k - 1) begin
-      if (mshr_free[k]) begin
-        free_mshr = k[MSHR_W-1:0];
-      end
-    end
-    free_vic = {VIC_W{1'b0}};
-    for (k = VICTIMS - 1; k >= 0; k = k - 1) begin
-      if (vic_free[k]) begin
-        free_vic = k[VIC_W-1:0];
-      end
-    end
-  end
+  jl2_low_pick #(
+      .N(MSHRS)
+  ) u_free_mshr_pick (
+      .pool(mshr_free),
+      .any (any_mshr),
+      .idx (free_mshr)
+  );
 
-  wire any_mshr = |mshr_free;
-  wire any_vic = |vic_free;
+  jl2_low_pick #(
+      .N(VICTIMS)
+  ) u_free_vic_pick (
+      .pool(vic_free),
+      .any (any_vic),
+      .idx (free_vic)
+  );
 
   // --------------------------------------------------------------------------
   // Op decode
