@@ -1324,7 +1324,10 @@ test, assertion or cycle watchdog is a kill. The target fails when a row
 differs from its recorded result, cannot be applied, does not build or hits
 the wall-clock limit. Rows 3 and 14 lost their lines when the victim-buffer
 pick moved into ``jl2_rr_pick`` and the P2 victim validity moved to the
-PLRU, so they keep the result "gone" and are not run. Rows 60 and 61 were
+PLRU, so they keep the result "gone" and are not run. Rows 39 and 40 lost
+theirs when the 64-cycle count of the LR hold left ``jl2_req_book``. Each
+MSHR opened by an LR counts its own hold from the same install, so the count
+of the book never ended a hold that was still running. Rows 60 and 61 were
 added for err_upg_lost and lr_hold_merged.
 
 A survivor that no test from the specification can catch is given to
@@ -1344,7 +1347,7 @@ MSHR is open, and row 82 keeps MSHR entries valid through reset.
 The results below come from the last run of ``make mutants``, except rows
 19, 21, 23, 24, 26 and 80 to 82, which were run afterwards on their own
 with ``dv/mutants/run.sh`` against the tests now in their rows, or proved
-by ``make eqy``, and rows 10, 15, 25, 39, 40, 41, 44, 47, 60 and 61, which
+by ``make eqy``, and rows 10, 15, 25, 41, 44, 47, 60 and 61, which
 were run one or two at a time with ``dv/mutants/run.sh`` against the
 maintenance tests of this revision. Rows 10, 15, 25 and 41 were run on the
 design with the error answers of parked requests, against err_mshr_targets,
@@ -1355,8 +1358,8 @@ Result     Rows  Row numbers
 ========== ===== ===================================================================
 Killed     45    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82
 Equivalent 2     24, 26
-Survived   8     19, 21, 23, 29, 31, 39, 40, 47
-Gone       2     3, 14
+Survived   6     19, 21, 23, 29, 31, 47
+Gone       4     3, 14, 39, 40
 ========== ===== ===================================================================
 
 The rows proved equivalent by ``make eqy`` are listed below. Each keeps the
@@ -1369,9 +1372,8 @@ Row    Unit            Change
 26     jl2_plru        Direction of the PLRU reset walk
 ====== =============== ==================================================
 
-The survivors are explained below. Rows 39 and 40 are the two survivors
-waived under the customer's limit of two. The others stand in the known
-issues of the README until they have a test or a proof.
+The survivors are explained below. They stand in the known issues of the
+README until they have a test or a proof.
 
 ====== ======================================================================
 Row    Reason it survives
@@ -1404,14 +1406,6 @@ Row    Reason it survives
        are applied in the idle slots while the FENCE waits for the earlier
        hits to respond, even with seven entries queued (section 8.1), so
        the wait is not seen at the ports.
-39, 40 Waived. The 64-cycle count of the LR hold in ``jl2_req_book``.
-       Every MSHR opened by an LR keeps its own hold flag and 64-cycle
-       count from the same install and ends the hold by itself, so the
-       count of the book is redundant and cannot be seen at the ports.
-       With either row applied, lr_hold_expire still sees the CompAck 72
-       cycles after the grant of an LR's own miss and of an LR's own
-       Upgrade, as on the unchanged design. ``make eqy`` was not run on
-       them.
 47     A request that meets a line pinned by an earlier CLEAN.
        maint_pinned_miss sends a LOAD or STORE after a SnpInv or SnpShared
        has crossed the CLEAN, so the tags no longer hold the line in M and

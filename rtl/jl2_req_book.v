@@ -56,36 +56,30 @@ module jl2_req_book #(
     output [   WAYS-1:0] pin_ways
 );
 
-  localparam [6:0] LR_HOLD_LIMIT = `JL2_LR_HOLD_LIMIT;
-
   // --------------------------------------------------------------------------
   // LR reservation
   // --------------------------------------------------------------------------
   reg              lr_valid_reg;
   reg              lr_hold_reg;
-  reg [       6:0] lr_age_reg;
   reg [LINE_W-1:0] lr_line_reg;
 
   assign lr_valid   = lr_valid_reg;
   assign lr_line    = lr_line_reg;
   assign lr_release = lr_hold_reg && (lr_set || lr_clear);
 
+  // The hold flag has no count. Each MSHR opened by an LR ends its own hold
+  // after JL2_LR_HOLD_LIMIT cycles, and a late release finds no hold left.
   always @(posedge clk) begin
     if (!rst_n) begin
       lr_valid_reg <= 1'b0;
       lr_hold_reg  <= 1'b0;
-      lr_age_reg   <= 7'd0;
     end else begin
       if (lr_set) begin
         lr_valid_reg <= 1'b1;
         lr_hold_reg  <= lr_hold_set;
-        lr_age_reg   <= 7'd0;
       end else if (lr_clear) begin
         lr_valid_reg <= 1'b0;
         lr_hold_reg  <= 1'b0;
-      end else if (lr_hold_reg) begin
-        lr_age_reg  <= lr_age_reg + 1'b1;
-        lr_hold_reg <= (lr_age_reg != LR_HOLD_LIMIT - 1'b1);
       end
     end
   end
