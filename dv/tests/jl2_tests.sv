@@ -370,6 +370,7 @@ module jl2_tests #(
   `include "tests_reset.svh"
   `include "tests_hit.svh"
   `include "tests_review_owner.svh"
+  `include "tests_mshr_wait.svh"
 
   // ==========================================================================
   // Main
