@@ -700,6 +700,24 @@ review_upgrade_owner_evict  PREFETCH_W on an O line beside a sharer  two (1 2, 3
                             writes the dirty data to home memory
 =========================== ======================================== ==================
 
+The tests below were added for mutant rows 19 and 21, which no earlier test
+caught. They are listed in ``dv/tests/mshr_wait.list``.
+
+=========================== ======================================== ==================
+Test                        Shows                                    Build (seeds)
+=========================== ======================================== ==================
+hit_mshr_full               With every MSHR holding a miss at a      one (1)
+                            1000-cycle home and one more miss parked
+                            for a free MSHR, 64 load hits are
+                            accepted one per cycle, each with its
+                            first beat within 5 cycles, printed
+lr_load_order               A LOAD accepted 2 to 10 cycles after an  two (1)
+                            LR to an S line is answered after the
+                            LR. When a store of the other cache
+                            reaches the home first, the LOAD returns
+                            the stored bytes like the LR
+=========================== ======================================== ==================
+
 The tests below exercise the resources that the parameters size. They are
 in ``dv/tests/tests_param.svh`` and watch the ports of cache 0. Each runs on
 the builds that put its parameter at its ends, listed in
@@ -1363,6 +1381,16 @@ target. Row 80 sends CompAck before the merged requests of a miss are
 performed, row 81 parks every request to a line without an MSHR while any
 MSHR is open, and row 82 keeps MSHR entries valid through reset.
 
+Row 19 turns the clear of the replay queue's early-wake flag into a set
+(the row is not the flag's reset value). A request parked for a free MSHR
+then reissues every four cycles and takes P0 from core requests.
+hit_mshr_full kills it, with 0.753 hits per cycle and first beats 7 cycles
+after acceptance. Row 21 ORs the MSHR drain flag over all entries, so a
+LOAD that meets an Upgrade opened by an LR on an S line hits the old copy
+at once. lr_load_order kills it, with the LOAD answered about 200 cycles
+before the earlier LR. Both rows were run on their own with the steps of
+``dv/mutants/run.sh``.
+
 Row 100 turns every valid victim entry that a SnpShared hits into O, clean
 ones included (review row R11). It was run on its own with the steps of
 ``dv/mutants/run.sh`` and is killed by review_victim_snp_shared, which finds
@@ -1380,9 +1408,9 @@ which now names them.
 ========== ===== ===================================================================
 Result     Rows  Row numbers
 ========== ===== ===================================================================
-Killed     46    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82, 100
+Killed     48    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 19, 20, 21, 22, 25, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82, 100
 Equivalent 2     24, 26
-Survived   6     19, 21, 23, 29, 31, 47
+Survived   4     23, 29, 31, 47
 Gone       4     3, 14, 39, 40
 ========== ===== ===================================================================
 
@@ -1402,20 +1430,6 @@ README until they have a test or a proof.
 ====== ======================================================================
 Row    Reason it survives
 ====== ======================================================================
-19     Reset value of a replay-queue flag. It survives ``reset_busy``,
-       ``reset_status``, ``reset_mid`` and ``reset_first``. eqy proved
-       ``jl2_replay_q`` with the row equal to the unit without it in the
-       builds default, small and large, but the unit has changed since and
-       the proof has not been run on it again.
-21     The MSHR drain flag is ORed over all entries. It survives
-       ``hit_beside_miss`` (hits beside an LR hold, a pending CLEAN and a
-       drain, with the same latencies as the unchanged design) and
-       ``compack_targets``, and on seed 1 it also passes 31 other tests of
-       the build one and 22 of the build two, among them ``rand_2c``,
-       ``sys_store_merge_rs`` and ``sys_three_targets``. It fails only
-       ``rand_2c +IQ_LOAD``, which is a listed known failure for the same
-       reason (the queue is not filled). eqy cannot prove it at the unit,
-       because ``lk_drain`` is an output of ``jl2_mshr``.
 23     Reset value of the CLEAN flag of each MSHR. It survives
        ``reset_busy``, ``reset_status``, ``compack_targets``, ``reset_mid``
        and ``reset_first``. eqy finds the unit different only at its
