@@ -1346,6 +1346,23 @@ two    maint_cross  3 to 5                           3      0
 large  ram_tiles    1                                1      0
 ====== ============ ================================ ====== ======
 
+New seeds of the random tests were run afterwards on the RTL of commit
+fbc8660, with the operations of ``dv/tests/rand_long.list`` (3,000 per
+run), two runs at a time through ``dv/tb/run_tests.sh``. The builds four
+and sets64 had the C++ of ``make test``, the others were compiled
+without C++ optimization, which changes only the run time. The results are
+listed below.
+
+====== ======= ============ ====== ======
+Build  Test    Seeds        Passed Failed
+====== ======= ============ ====== ======
+four   rand_4c 301 to 340   40     0
+sets64 rand_4c 301 to 320   20     0
+small  rand_2c 301 to 320   20     0
+sets4k rand_2c 301 to 320   20     0
+tiny   rand_2c 301 to 320   20     0
+====== ======= ============ ====== ======
+
 11.5 Mutants
 ------------
 
