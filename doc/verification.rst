@@ -1413,6 +1413,14 @@ ones included (review row R11). It was run on its own with the steps of
 ``dv/mutants/run.sh`` and is killed by review_victim_snp_shared, which finds
 the E victim in O after the snoop.
 
+review_upgrade_owner_evict (review row M3) has no row. A copy whose home
+grants E to an Upgrade from O, the behaviour before the finding, fails it
+on its check of the granted state. The cache still installs M for an
+Upgrade from O on that copy, also with the state selects of the Upgrade
+install in ``jl2_mshr_entry`` (two lines) and in ``jl2_req_decide`` forced
+to the granted state, one at a time. So the test has not yet been seen to
+fail on lost dirty data.
+
 The results below come from the last run of ``make mutants``, except rows
 19, 21, 23, 24, 26 and 80 to 82, which were run afterwards on their own
 with ``dv/mutants/run.sh`` against the tests now in their rows, or proved
