@@ -3,8 +3,9 @@
 # ============================================================================
 SHELL     := /bin/bash
 NPROC     := $(shell nproc)
-# Configurations build side by side, each with a share of the processors
-BUILD_JOBS := $(shell echo $$(( ($(NPROC) + 3) / 4 )))
+# Compile jobs of a testbench built on its own. Under make -j the builds
+# share the jobserver of the calling make instead.
+BUILD_JOBS := $(NPROC)
 BUILD     := build
 VERILATOR ?= verilator
 SLANG     ?= slang
@@ -58,22 +59,43 @@ TB_DEFINES ?= $(if $(wildcard dv/tests/tests_system.svh),,+define+JL2_NO_SYSTEM_
 # C++ of the model is compiled at -O1 and the run-once code at -O0, which
 # halves the build time of every configuration.
 OPT_MAKEFLAGS ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-VFLAGS := --binary --timing -O2 --assert --x-assign unique --x-initial unique \
-          --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
-          --build-jobs $(BUILD_JOBS) -MAKEFLAGS "$(OPT_MAKEFLAGS)" \
-          +incdir+rtl/include +incdir+dv/tests $(TB_DEFINES)
+VFLAGS_CC := --timing -O2 --assert --x-assign unique --x-initial unique \
+             --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
+             +incdir+rtl/include +incdir+dv/tests $(TB_DEFINES)
+VFLAGS    := --binary $(VFLAGS_CC) --build-jobs $(BUILD_JOBS) -MAKEFLAGS "$(OPT_MAKEFLAGS)"
+
+# Compiler cache
+# Verilator writes one C++ file per split of the model and no grouped files,
+# so a mutant copy that changes one line recompiles only the few files that
+# hold that line and takes the rest from the cache. Paths below the tree are
+# hashed relative to it, so copies of the tree in other folders hit as well.
+CCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR       ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR   ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_MAXSIZE   ?= 4G
 
 tb_params = $(shell awk '$$1 == "$(1)" {for (i = 2; i <= NF; i++) printf "-G%s ", $$i}' dv/tb/configs.list)
 
 TB_BINS := $(foreach c,$(TB_CONFIGS),$(BUILD)/tb/$(c)/Vjl2_tb_top)
 
+# Verilator writes the C++, then the model is compiled by a sub-make that
+# shares the jobserver of make -j, so every build gets the processors that
+# the others leave idle.
+tb_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(BUILD_JOBS))
+
 $(BUILD)/tb/%/Vjl2_tb_top: $(TB_DEPS)
 	@mkdir -p $(BUILD)/tb/$*
 	@echo "build testbench $*"
-	@$(VERILATOR) $(VFLAGS) --top-module jl2_tb_top $(call tb_params,$*) \
+	@$(VERILATOR) --cc --exe --main --output-groups 0 $(VFLAGS_CC) \
+	  --top-module jl2_tb_top $(call tb_params,$*) \
 	  --Mdir $(BUILD)/tb/$*/obj -o ../Vjl2_tb_top \
 	  -f $(SIM_F) $(TB_SRCS) $(wildcard dv/checkers/*.sv) $(wildcard dv/ref/*.c) \
 	  > $(BUILD)/tb/$*/build.log 2>&1 || { tail -40 $(BUILD)/tb/$*/build.log; exit 1; }
+	@$(MAKE) --no-print-directory $(tb_jobs) -C $(BUILD)/tb/$*/obj -f Vjl2_tb_top.mk \
+	  $(OPT_MAKEFLAGS) OBJCACHE=$(CCACHE) \
+	  >> $(BUILD)/tb/$*/build.log 2>&1 || { tail -40 $(BUILD)/tb/$*/build.log; exit 1; }
 
 tb-build: $(TB_BINS)
 
