@@ -8,7 +8,7 @@ shift $(( $# > 0 ? 1 : 0 ))
 out=${TEST_OUT:-$build/test}
 jobs_max=${TEST_JOBS:-$(nproc)}
 mkdir -p "$out"
-rm -f "$out"/*.log "$out"/*.result
+rm -f "$out"/*.log "$out"/*.result "$out"/*.time
 
 # Test lists: the directed and system lists, then one list per topic. Lists
 # named *_long.list hold regression seeds and run only when given by name.
@@ -29,8 +29,9 @@ run_one() {
   shift 5
   local test=${name%%+*}
   local log=$out/$cfg.$name.$seed.log
-  timeout "${TEST_TIMEOUT:-600}" "$build/tb/$cfg/Vjl2_tb_top" +TEST="$test" +SEED="$seed" \
-    +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" > "$log" 2>&1
+  local TIMEFORMAT='%R %U %S'
+  { time timeout "${TEST_TIMEOUT:-600}" "$build/tb/$cfg/Vjl2_tb_top" +TEST="$test" +SEED="$seed" \
+    +verilator+seed+"$seed" +verilator+rand+reset+2 "$@" > "$log" 2>&1; } 2> "$out/$cfg.$name.$seed.time"
   local rc=$?
   if [ $rc -eq 0 ] && grep -q "^PASS $test\$" "$log"; then
     echo "PASS" > "$out/$cfg.$name.$seed.result"
