@@ -402,6 +402,7 @@ module jl2_tests #(
     wait_quiet();
     test_ending = 1;
     wait_cycles(4);
+    $display("cycles %0d, watchdog %0d", cycle, cfg.timeout_cycles);
     if (tb_errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s (%0d errors)", test_name, tb_errors);
     $finish;
