@@ -7,33 +7,93 @@
 # a test of the one-cache build, or config/test. Usage: run.sh [id ...]
 #
 # The run fails when a row recorded as killed survives, when a mutant can
-# not be applied or built, or when a row has no recorded result. Rows
-# recorded as survived are reported and do not fail the run, because each
-# stands in the known-issues list of the README. Rows recorded as gone lost
-# their line in a later change of the design, and rows recorded as
-# equivalent are proved by make eqy, so neither is run.
+# not be applied or built, when its run hits the time limit, or when a row
+# has no recorded result. Rows recorded as survived are reported and do not
+# fail the run, because each stands in the known-issues list of the README.
+# Rows recorded as gone lost their line in a later change of the design, and
+# rows recorded as equivalent are proved by make eqy, so neither is run.
 set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 out=build/mutants
 jobs=${MUTANT_JOBS:-$(nproc)}
+cpu_margin=${MUTANT_CPU_MARGIN:-3}
+cpu_min=${MUTANT_CPU_MIN:-60}
+wall_factor=${MUTANT_WALL_FACTOR:-10}
 mkdir -p "$out"
 ids=("$@")
 # Rows whose line is gone from the design stay in the table as history
 [ ${#ids[@]} -eq 0 ] && mapfile -t ids < <(awk -F'\t' 'NR > 1 && $7 != "gone" && $7 != "equivalent" {print $1}' "$table")
 
-# Mutant copies are built without C++ optimization, which halves the build
-# time and costs a few seconds of simulation.
-run_one() {
-  local table=$1 out=$2 id=$3
-  local row where test old new config file line work target log rc
+# Every copy compiles through the compiler cache of this tree, and each
+# mutant build is a make of its own
+export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+unset MAKEFLAGS MFLAGS MAKELEVEL
+
+# Build and test of each row
+row_config() {
+  local test=$1
+  if [[ $test == */* ]]; then echo "${test%%/*}"; else echo one; fi
+}
+row_test() {
+  local test=$1
+  echo "${test#*/}"
+}
+
+declare -A config_of test_of
+for id in "${ids[@]}"; do
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-  IFS=$'\t' read -r _ where _ test old new _ <<< "$row"
-  config=one
-  if [[ $test == */* ]]; then
-    config=${test%%/*}
-    test=${test#*/}
+  IFS=$'\t' read -r _ _ _ test _ _ _ <<< "$row"
+  config_of[$id]=$(row_config "$test")
+  test_of[$id]=$(row_test "$test")
+done
+
+# ============================================================================
+# Unmutated builds and reference runs
+# ============================================================================
+# The unmutated builds fill the compiler cache that the copies draw on. After
+# make test they are up to date and cost nothing.
+configs=$(printf '%s\n' "${config_of[@]}" | sort -u)
+if ! make --no-print-directory -j"$jobs" $(printf 'build/tb/%s/Vjl2_tb_top ' $configs); then
+  echo "mutants: the unmutated testbench does not build"
+  exit 1
+fi
+
+# Each test runs once on the unmutated build, seed 1, for the processor time
+# of one cycle and the cycle watchdog of the test. A run of make test newer
+# than the build is taken as it is.
+ref=$out/ref
+mkdir -p "$ref"
+: > "$ref/missing.list"
+for pair in $(for id in "${ids[@]}"; do echo "${config_of[$id]}/${test_of[$id]}"; done | sort -u); do
+  config=${pair%%/*}
+  test=${pair#*/}
+  done_run=build/test/$config.$test.1
+  if [ -f "$done_run.result" ] && [ -f "$done_run.time" ] &&
+    [ "$done_run.result" -nt "build/tb/$config/Vjl2_tb_top" ]; then
+    cp "$done_run.result" "$done_run.time" "$done_run.log" "$ref/"
+  else
+    echo "$config $test 1" >> "$ref/missing.list"
   fi
+done
+if [ -s "$ref/missing.list" ]; then
+  mkdir -p "$ref/run"
+  TEST_OUT=$ref/run TEST_JOBS=$jobs dv/tb/run_tests.sh build "$ref/missing.list" > "$ref/run.log"
+  cp "$ref"/run/*.result "$ref"/run/*.time "$ref"/run/*.log "$ref/" 2>/dev/null
+fi
+
+# ============================================================================
+# Mutant runs
+# ============================================================================
+# A mutant run ends at the latest when the cycle watchdog of its test fires.
+# Its limit is processor time, so a loaded machine does not stop it early,
+# and is set to the time the unmutated build takes to simulate up to the
+# watchdog, times a margin. The wall-clock limit is a backstop far above it.
+run_one() {
+  local table=$1 out=$2 id=$3 config=$4 test=$5 cpu_limit=$6 wall_limit=$7
+  local row where old new file line work target log rc
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  IFS=$'\t' read -r _ where _ _ old new _ <<< "$row"
   file=${where%%:*}
   line=${where##*:}
   work=$out/$id
@@ -58,18 +118,24 @@ run_one() {
     return
   fi
 
+  local start=$SECONDS
   if ! make -C "$work" --no-print-directory BUILD=build BUILD_JOBS=1 \
-    OPT_MAKEFLAGS="OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
     build/tb/$config/Vjl2_tb_top > "$work/build.log" 2>&1; then
     echo "nobuild" > "$work/result"
     return
   fi
+  echo "build $((SECONDS - start)) s" > "$work/build.time"
   log=$work/run.log
-  timeout 600 "$work/build/tb/$config/Vjl2_tb_top" +TEST="$test" +SEED=1 +verilator+seed+1 \
-    +verilator+rand+reset+2 > "$log" 2>&1
+  local TIMEFORMAT='%R %U %S'
+  { time { (ulimit -S -t "$cpu_limit"
+    exec timeout "$wall_limit" "$work/build/tb/$config/Vjl2_tb_top" +TEST="$test" +SEED=1 \
+      +verilator+seed+1 +verilator+rand+reset+2) > "$log" 2>&1; }; } 2> "$work/time"
   rc=$?
+  echo "limit $cpu_limit s of processor time, $wall_limit s wall clock" >> "$work/time"
   if [ $rc -eq 124 ]; then
     echo "timeout" > "$work/result"
+  elif [ $rc -eq 152 ]; then
+    echo "cpu-limit" > "$work/result"
   elif grep -q "^PASS $test\$" "$log"; then
     echo "survived" > "$work/result"
   else
@@ -78,9 +144,44 @@ run_one() {
   rm -rf "$work/build/tb/$config/obj"
 }
 export -f run_one
-printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one "$@"' run_one "$table" "$out" {}
 
+# Longest runs first, so the slowest rows do not trail at the end
+: > "$out/jobs"
+for id in "${ids[@]}"; do
+  config=${config_of[$id]}
+  test=${test_of[$id]}
+  rm -rf "${out:?}/$id"
+  result=$(cat "$ref/$config.$test.1.result" 2>/dev/null || echo missing)
+  if [ "$result" != PASS ]; then
+    mkdir -p "$out/$id"
+    if [ "$result" = FAIL ]; then
+      echo "test fails unmutated" > "$out/$id/result"
+    else
+      echo "no unmutated run" > "$out/$id/result"
+    fi
+    continue
+  fi
+  times=$(awk -v margin="$cpu_margin" -v floor="$cpu_min" '
+    NR == FNR { if (/^[0-9.]+ [0-9.]+ [0-9.]+$/) cpu = $2 + $3; next }
+    /^cycles [0-9]+, watchdog [0-9]+$/ { cycles = $2 + 0; watchdog = $4 + 0 }
+    END {
+      if (cycles == 0 || watchdog == 0) exit 1
+      limit = margin * cpu * (watchdog > cycles ? watchdog : cycles) / cycles
+      printf "%d %d", cpu + 1, (limit > floor ? limit : floor) + 1 }' \
+    "$ref/$config.$test.1.time" "$ref/$config.$test.1.log") || {
+    mkdir -p "$out/$id"
+    echo "no cycle count in the unmutated run" > "$out/$id/result"
+    continue
+  }
+  read -r cpu limit <<< "$times"
+  echo "$cpu $id $config $test $limit $((limit * wall_factor))" >> "$out/jobs"
+done
+sort -k1,1nr "$out/jobs" | cut -d' ' -f2- |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one "$table" "$out"
+
+# ============================================================================
 # Summary against the recorded results
+# ============================================================================
 killed=0
 survived=0
 bad=0
