@@ -59,7 +59,7 @@ TB_DEFINES ?= $(if $(wildcard dv/tests/tests_system.svh),,+define+JL2_NO_SYSTEM_
 # C++ of the model is compiled at -O1 and the run-once code at -O0, which
 # halves the build time of every configuration.
 OPT_MAKEFLAGS ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-VFLAGS_CC := --timing -O2 --assert --x-assign unique --x-initial unique \
+VFLAGS_CC := --timing -O2 -fno-dfg --assert --x-assign unique --x-initial unique \
              --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style \
              +incdir+rtl/include +incdir+dv/tests $(TB_DEFINES)
 VFLAGS    := --binary $(VFLAGS_CC) --build-jobs $(BUILD_JOBS) -MAKEFLAGS "$(OPT_MAKEFLAGS)"
@@ -69,6 +69,9 @@ VFLAGS    := --binary $(VFLAGS_CC) --build-jobs $(BUILD_JOBS) -MAKEFLAGS "$(OPT_
 # so a mutant copy that changes one line recompiles only the few files that
 # hold that line and takes the rest from the cache. Paths below the tree are
 # hashed relative to it, so copies of the tree in other folders hit as well.
+# The DFG optimizer is off (-fno-dfg) because it numbers its temporaries
+# across the whole model, so a third of the mutants changed the class header that
+# every file includes. It costs about a tenth of the simulation speed.
 CCACHE ?= $(shell command -v ccache)
 export CCACHE_DIR       ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR   ?= $(CURDIR)
