@@ -450,6 +450,259 @@ endtask
 `JL2_TEST(fence_mp_nofence)
 
 // ============================================================================
+// fence_snoop: FENCE across a stream of snoop ops
+// ============================================================================
+// The reader holds a in S and a pool of lines in E. Once the store of a = i
+// by the writer has responded, the home snoops every pool line of the reader
+// with SnpInv, and the reader issues a FENCE and then loads a. Each E line
+// needs a snoop op, and snoop ops and the earlier hits outrank the queue's
+// applies at P0, so the young entry of a is rarely applied in an idle slot
+// before the FENCE promotes it. A FENCE that does not wait for it answers
+// before the notice of a, and the load of a then finds a still queued.
+localparam int FSNOOP_ITERS     = 200;
+localparam int FSNOOP_LINES_MAX = 32;   // pool lines the reader holds in E
+localparam int FSNOOP_LINES     = 16;
+localparam int FSNOOP_SET       = 40;   // first set of the pool, one line per set
+localparam int FSNOOP_LEAD      = 12;   // cycles from the snoops to the FENCE, 0 to this
+localparam int FSNOOP_HITS_MIN  = 8;    // hits outstanding on the reader, drawn per iteration
+localparam int FSNOOP_HITS_MAX  = 12;
+
+bit fsnoop_pause;
+bit fsnoop_stop;
+int fsnoop_hits_open;
+
+function automatic line_t fsnoop_a();
+  return line_at(33, 3);
+endfunction
+
+function automatic line_t fsnoop_hit(int k);
+  return line_at(34 + k, 4 + 2 * k);
+endfunction
+
+function automatic line_t fsnoop_pool(int k);
+  return line_at(36, FSNOOP_SET + k);
+endfunction
+
+// Hits of the reader until its FENCE
+task automatic fsnoop_hits(int r);
+  int open_q[$];
+  core_result_t res;
+  while (!fsnoop_stop) begin
+    int t;
+    if (fsnoop_pause) begin
+      while (open_q.size() != 0) wait_ticket(open_q.pop_front(), res);
+      wait_cycles(1);
+      continue;
+    end
+    if (open_q.size() >= fsnoop_hits_open) wait_ticket(open_q.pop_front(), res);
+    nb_load(r, addr_of(fsnoop_hit(open_q.size() % 2), open_q.size() / 2 % 2), 0, t);
+    open_q.push_back(t);
+  end
+  while (open_q.size() != 0) wait_ticket(open_q.pop_front(), res);
+endtask
+
+task automatic t_fence_snoop();
+  string tag;
+  int w, r;
+  int iters, lines, lead, hits_min, hits_max;
+  bit ok;
+  bit [2:0] st;
+  line_t a;
+  line_t check_lines[$];
+  line_data_t d;
+  bit trace;
+  int fences_found, late, loads_queued, stale, new_a;
+  longint stale_start;
+
+  tag = "fence_snoop";
+  fence_tag = tag;
+  sys_need_caches(2, tag, ok);
+  if (!ok) return;
+  if (SETS < FSNOOP_SET + FSNOOP_LINES_MAX) begin
+    tb_error($sformatf("%s needs %0d sets, build has %0d", tag, FSNOOP_SET + FSNOOP_LINES_MAX,
+                       SETS));
+    return;
+  end
+  iters = FSNOOP_ITERS;
+  lines = FSNOOP_LINES;
+  lead = FSNOOP_LEAD;
+  hits_min = FSNOOP_HITS_MIN;
+  hits_max = FSNOOP_HITS_MAX;
+  void'($value$plusargs("ITERS=%d", iters));
+  void'($value$plusargs("LINES=%d", lines));
+  void'($value$plusargs("LEAD=%d", lead));
+  void'($value$plusargs("HITS_MIN=%d", hits_min));
+  void'($value$plusargs("HITS_MAX=%d", hits_max));
+  if (hits_max < hits_min) hits_max = hits_min;
+  if (lines > FSNOOP_LINES_MAX) lines = FSNOOP_LINES_MAX;
+  trace = $test$plusargs("FENCE_TRACE") != 0;
+
+  // Quiet links and a fast home, so the snoops reach the reader back to back
+  cfg.home_random      = 0;
+  cfg.home_latency     = 2;
+  cfg.home_reorder_pct = 0;
+  void'($value$plusargs("RSP_STALL=%d", cfg.rsp_stall_pct));
+  void'($value$plusargs("CRD_HOLD=%d", cfg.crd_hold_pct));
+  void'($value$plusargs("NOC_DELAY=%d", cfg.noc_delay_max));
+  void'($value$plusargs("NOC_STALL=%d", cfg.noc_stall_pct));
+  cfg.timeout_cycles = 2000 * iters + 100_000;
+
+  w = 0;
+  r = 1;
+  a = fsnoop_a();
+  store(w, addr_of(a), '0, 32'h0000_000f, st);
+  load(r, addr_of(a), 0, d, st);
+  for (int k = 0; k < 2; k++) load(r, addr_of(fsnoop_hit(k)), 0, d, st);
+  wait_quiet();
+  jl2_ref_pkg::jl2_coh_iq_clear();
+  fence_watch[r] = a;
+  fence_watch_on[r] = 1;
+  fence_queued_fences[r] = 0;
+  fence_queue_takes[r] = 0;
+  foreach (fence_depth_seen[r][n]) fence_depth_seen[r][n] = 0;
+  fence_queued_acc[r].delete();
+  fence_queued_facc[r].delete();
+  fences_found = 0;
+  late = 0;
+  loads_queued = 0;
+  stale = 0;
+  new_a = 0;
+  stale_start = jl2_ref_pkg::jl2_ref_stat(jl2_ref_pkg::StatStale);
+  fsnoop_stop = 0;
+  fsnoop_pause = 1;
+
+  fork
+    fsnoop_hits(r);
+    begin
+      for (int i = 1; i <= iters; i++) begin
+        int tw, tf, ta;
+        int probes[$];
+        core_result_t rw, rf, ra;
+        hcmd_result_t pr;
+        bit [31:0] va;
+        bit found;
+
+        // a current and shared, every pool line in E
+        fence_sync_a(r, a, i - 1);
+        begin
+          int open_q[$];
+          core_result_t res;
+          for (int k = 0; k < lines; k++) begin
+            int t;
+            nb_load(r, addr_of(fsnoop_pool(k)), 0, t);
+            open_q.push_back(t);
+          end
+          while (open_q.size() != 0) wait_ticket(open_q.pop_front(), res);
+        end
+        fsnoop_hits_open = hits_min + $urandom % (hits_max - hits_min + 1);
+        fsnoop_pause = 0;
+        wait_cycles(4);
+
+        // Store a = i, then the snoops, the FENCE and the load of a
+        nb_store(w, addr_of(a), beat_t'(i), 32'h0000_000f, tw);
+        wait_ticket(tw, rw);
+        for (int k = 0; k < lines; k++) begin
+          int t;
+          nb_probe(r, `JL2_SNP_INV, fsnoop_pool(k), t);
+          probes.push_back(t);
+        end
+        wait_cycles($urandom % (lead + 1));
+        fsnoop_pause = 1;
+        nb_simple(r, `JL2_OP_FENCE, '0, tf);
+        nb_load(r, addr_of(a), 0, ta);
+        wait_ticket(tf, rf);
+        wait_ticket(ta, ra);
+        begin
+          longint first_sent, last_rsp, notice;
+          first_sent = -1;
+          last_rsp = -1;
+          while (probes.size() != 0) begin
+            home_wait(probes.pop_front(), pr);
+            if (first_sent < 0) first_sent = pr.sent_cycle;
+            last_rsp = pr.rsp_cycle;
+          end
+          notice = -1;
+          foreach (inv_log[r][k])
+          if (inv_log[r][k].line == a && inv_log[r][k].cyc >= rw.accept_cycle && notice < 0)
+            notice = inv_log[r][k].cyc;
+          if (trace)
+            $display("%s: iteration %0d store a %0d-%0d, snoops %0d-%0d, FENCE %0d-%0d, load a %0d-%0d, notice of a %0d",
+                     tag, i, rw.accept_cycle, rw.first_cycle, first_sent, last_rsp,
+                     rf.accept_cycle, rf.first_cycle, ra.accept_cycle, ra.first_cycle, notice);
+        end
+
+        // A FENCE accepted with a queued must see its notice before it responds
+        found = fence_queued_facc[r].exists(rf.accept_cycle);
+        fence_queued_facc[r].delete();
+        if (found) begin
+          longint notice;
+          fences_found++;
+          notice = -1;
+          foreach (inv_log[r][k])
+          if (inv_log[r][k].line == a && inv_log[r][k].cyc >= rf.accept_cycle && notice < 0)
+            notice = inv_log[r][k].cyc;
+          if (notice < 0 || notice >= rf.first_cycle) begin
+            late++;
+            tb_error($sformatf(
+                     "%s: iteration %0d FENCE accepted at %0d with a queued answered at %0d, notice of a at %0d",
+                     tag, i, rf.accept_cycle, rf.first_cycle, notice));
+          end
+        end
+
+        // The load after the FENCE finds a applied and returns a = i
+        va = fence_word(ra.data);
+        if (found && fence_queued_acc[r].exists(ra.accept_cycle)) begin
+          loads_queued++;
+          tb_error($sformatf("%s: iteration %0d load of a accepted at %0d with a still queued",
+                             tag, i, ra.accept_cycle));
+        end
+        fence_queued_acc[r].delete();
+        check(ra.accept_cycle >= rf.first_cycle, $sformatf(
+              "%s: iteration %0d load of a accepted at %0d, FENCE answered at %0d", tag, i,
+              ra.accept_cycle, rf.first_cycle));
+        if (va == 32'(i)) new_a++;
+        else begin
+          stale++;
+          tb_error($sformatf("%s: iteration %0d read a = %0d after its FENCE, a = %0d was stored before",
+                             tag, i, va, i));
+        end
+      end
+      fsnoop_stop = 1;
+    end
+  join
+  wait_quiet();
+  fence_watch_on[r] = 0;
+
+  // Figures
+  begin
+    string counts;
+    counts = "";
+    for (int n = 0; n <= IQ_DEPTH && n < 9; n++)
+      counts = {counts, $sformatf(" %0d:%0d", n, fence_depth_seen[r][n])};
+    $display("%s: cache %0d queue peak %0d of %0d, entries at its FENCE acceptances (entries:FENCEs)%s",
+             tag, r, jl2_ref_pkg::jl2_coh_iq_peak(r), IQ_DEPTH, counts);
+  end
+  $display("%s: IQ_DEPTH %0d, %0d pool lines, %0d iterations, a queued %0d times, %0d FENCEs found a queued, %0d of them answered before its notice, %0d loads of a after them found it queued, %0d loads read the new a, %0d stale (model: %0d stale reads)",
+           tag, IQ_DEPTH, lines, iters, fence_queue_takes[r], fences_found, late, loads_queued,
+           new_a, stale, jl2_ref_pkg::jl2_ref_stat(jl2_ref_pkg::StatStale) - stale_start);
+
+  // Verdict
+  check(new_a + stale == iters, $sformatf("%s: %0d of %0d iterations ran", tag, new_a + stale,
+        iters));
+  if (IQ_DEPTH == 0)
+    check(fence_queue_takes[r] == 0, $sformatf(
+          "%s: a queued %0d times with no queue", tag, fence_queue_takes[r]));
+  else
+    check(fences_found > 0, $sformatf("%s: no FENCE found a queued invalidation to wait for", tag));
+
+  check_lines.push_back(a);
+  sys_check_memory(check_lines, tag);
+  sys_model_ok(tag);
+endtask
+
+`JL2_TEST(fence_snoop)
+
+// ============================================================================
 // Loaded-queue mode of the random tests (+IQ_LOAD)
 // ============================================================================
 // Every cache streams hits on a line of its own, which keeps its pipeline
@@ -511,7 +764,13 @@ task automatic iqload_ops(int c, int ops, line_t pool[$]);
       if (r.status == STATUS_LOST) sys_ops_lost[c]++;
       sys_ops_done[c]++;
     end
-    if (pick < 35) begin
+    if (pick < 8) begin
+      // Sweep of the whole pool, so this cache holds it in S for the next burst
+      foreach (pool[k]) begin
+        nb_load(c, addr_of(pool[k], $urandom % 2), 0, t);
+        if (k + 1 < pool.size()) open_q.push_back(t);
+      end
+    end else if (pick < 35) begin
       nb_load(c, a, 0, t);
     end else if (pick < 45) begin
       nb_load(c, a, 1, t);
