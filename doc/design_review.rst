@@ -23,9 +23,10 @@ listed below with its fix and the test or run that covers it.
 ID   Failing case                                 Severity Fix                                      Test or run
 ==== ============================================ ======== ======================================== ==========================
 R1   A FENCE marked the invalidation queue at     serious  The FENCE marks only after every earlier fence_mp (early load b),
-     acceptance. A SnpInv queued while an earlier          request has responded                    fence_mp_nofence, fence,
-     load was outstanding escaped it, and a load                                                    rand_2c and rand_4c with
-     after the FENCE read stale data                                                                +IQ_LOAD (verification
+     acceptance. A SnpInv queued while an earlier          request has responded                    fence_mp_nofence,
+     load was outstanding escaped it, and a load                                                    fence_snoop, fence,
+     after the FENCE read stale data                                                                rand_2c and rand_4c with
+                                                                                                    +IQ_LOAD (verification
                                                                                                     plan, section 8.1)
 R2   A CLEAN made its M line E when the Writeback serious  The line stays M or O, pinned, until its sys_clean_cross_inv,
      left. A crossing SnpInv then found E and              data is sent. Then M becomes E, O        sys_clean_cross_shared

@@ -638,6 +638,9 @@ fence_mp                Message passing across two caches with the   two (1)
                         reordering allowed (section 8.1)
 fence_mp_nofence        The same pattern without FENCEs, reordering  two (1)
                         required (section 8.1)
+fence_snoop             A FENCE whose marked entry is held by a      two (1)
+                        stream of snoop ops answers only after its
+                        line-loss notice (section 8.1)
 sys_upgrade_race        Two S holders store at once, the loser's     two (1)
                         Upgrade answered with data
 sys_snoop_victim        A snoop hits an M line in the victim buffer  two (1)
@@ -924,12 +927,36 @@ queue peak and the queue occupancy at each FENCE acceptance of that cache.
 With ``+FILLS=n`` the writer also stores n lines that the reader holds in
 S together with a, so that up to seven entries are queued with a.
 
+In fence_mp the marked entries are applied in the idle slots of the
+FENCE's own wait for the earlier hits, so a FENCE that does not wait for
+them goes unseen. fence_snoop closes that gap with snoop ops, which outrank
+every apply at P0. The reader (cache 1) holds a in S, a pool of 16 lines in
+E (one per set from set 40) and keeps 8 to 12 load hits outstanding, a
+number drawn per iteration. Once the writer's store of a = *i* has
+responded, the home snoops every pool line of the reader with SnpInv, as
+probes outside the directory protocol. Each E line needs a snoop op, and
+the reader's SNOOP_DEPTH entries give bursts of eight ops in consecutive
+cycles. After 0 to 12 cycles the reader stops its hits and issues a FENCE
+and then a load of a. The entry of a is then a few cycles old and the queue
+is not full, so between the snoop ops and the earlier hits it has no idle
+slot before the FENCE marks and promotes it. The test runs 200 iterations
+(``+ITERS``) with a fast home (two cycles) and quiet links. A FENCE accepted
+with a queued fails the test when it responds before the line-loss notice
+of a (interface specification, section 7.3), and the load of a that
+follows it fails the test when it finds a still queued or returns an older
+a. The test prints the iterations, the FENCEs that found a queued, those
+answered before the notice, the loads of a that found it queued, the stale
+loads, the stale reads counted by the reference model and the queue
+occupancy at each FENCE acceptance.
+
 With ``+IQ_LOAD`` the random tests rand_2c and rand_4c run on a pool of up
 to 16 lines, fewer when the tags cannot hold them beside one hit line per
 cache. Every cache streams loads, two in three to a line of its own in set 0
 and one in three to the pool, so it holds most pool lines in S while its
 pipeline stays busy. One random operation in ten is a burst that stores to
-every pool line at once. Request gaps and core response stalls are off and
+every pool line at once, and about one in twelve is a sweep that loads
+every pool line, so that the cache holds the whole pool in S when the next
+burst of another cache comes. Request gaps and core response stalls are off and
 the home answers after a fixed two cycles, so the SnpInvs of one burst
 reach the other caches within a few cycles. The test prints the peak
 occupancy of each queue, from the same mirror, and the stale reads counted
@@ -981,14 +1008,25 @@ peak at 7 of 8, so that run fails and is listed as a known failure. The
 loaded-queue mode has not been run on large, sets64, sets4k and tiny.
 
 A FENCE that responds without waiting for its marked entries (mutant 31 of
-``dv/mutants/mutants.tsv``) still survives fence_mp. A FENCE of the reader
-waits for the responses of the ten hits outstanding before it, and the
-marked entries are applied in the idle slots of that wait. With six fill
-lines (``+FILLS=6``, 150 iterations per pair, no response stalls) 36 FENCEs
-of the reader were accepted with seven entries queued, and the mutant still
-survived. With fewer hits outstanding the entries are applied before the
-FENCE is accepted. A test that keeps the pipeline busy with snoop ops
-across the FENCE is needed and not yet written.
+``dv/mutants/mutants.tsv``) survives fence_mp, because the marked entries
+are applied in the idle slots of the FENCE's wait for the ten earlier hits.
+fence_snoop gave the figures below on build two (RTL of commit 23b172d).
+Every FENCE of the reader was accepted with exactly one entry queued, the
+entry of a. With mutant 31 applied to a copy, the load of a after a FENCE
+answered too early still returned the new a, because the apply of a came
+first at P0. Its failures are the notice order and the loads that found a
+queued, not stale data.
+
+====== ==== ========== ============ ============== ============== ======
+Design Seed Iterations FENCEs with  FENCE answered Loads of a     Stale
+                       a queued     before the     with a queued  reads
+                                    notice of a
+====== ==== ========== ============ ============== ============== ======
+RTL    1    200        200          0              0              0
+RTL    2    200        200          0              0              0
+Row 31 1    300        300          36             36             0
+Row 31 2    300        300          33             33             0
+====== ==== ========== ============ ============== ============== ======
 
 9 Cover points
 ==============
