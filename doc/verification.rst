@@ -1380,8 +1380,8 @@ performed, row 81 parks every request to a line without an MSHR while any
 MSHR is open, and row 82 keeps MSHR entries valid through reset.
 
 The results below come from the last run of ``make mutants``, except rows
-19, 21, 23, 24, 26 and 80 to 82, which were run afterwards on their own
-with ``dv/mutants/run.sh`` against the tests now in their rows, or proved
+19, 21, 23, 24, 26, 29, 31 and 80 to 82, which were run afterwards on their
+own with ``dv/mutants/run.sh`` against the tests now in their rows, or proved
 by ``make eqy``, and rows 10, 15, 25, 39, 40, 41, 44, 47, 60 and 61, which
 were run one or two at a time with ``dv/mutants/run.sh`` against the
 maintenance tests of this revision. Rows 10, 15, 25 and 41 were run on the
@@ -1391,11 +1391,23 @@ which now names them.
 ========== ===== ===================================================================
 Result     Rows  Row numbers
 ========== ===== ===================================================================
-Killed     45    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82
+Killed     47    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 29, 30, 31, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82
 Equivalent 2     24, 26
-Survived   8     19, 21, 23, 29, 31, 39, 40, 47
+Survived   6     19, 21, 23, 39, 40, 47
 Gone       2     3, 14
 ========== ===== ===================================================================
+
+Rows 29 and 31 target the invalidation queue and were run on build two,
+seed 1, against tests that need an entry to stay queued, each on a copy
+with the row applied. Row 29 makes the queue age downward, so every entry
+is promoted above core requests almost at once. It is killed by
+fence_mp_nofence, which saw no reordering in 2000 iterations (0 loads of a
+with a queued, against 413 reorderings and 491 such loads on the unchanged
+design), and also by rand_2c ``+IQ_LOAD``, whose queues peaked at 7 of 8
+with 0 stale reads (8 of 8 and 230 stale reads unchanged). Row 31, a FENCE
+that does not wait for its marked entries, survives fence_mp and is killed
+by fence_snoop, where 36 of 300 FENCEs accepted with a queued answered
+before the line-loss notice of a (section 8.1).
 
 The rows proved equivalent by ``make eqy`` are listed below. Each keeps the
 test it was last run against, which it survives.
@@ -1434,14 +1446,6 @@ Row    Reason it survives
        ``lookup_clean`` output, which is read together with an MSHR line
        match. Whether every MSHR that can match has been allocated since
        reset is a property of the whole design, which eqy does not prove.
-29     The invalidation queue ages downward, so entries are promoted almost
-       at once. Only the time an entry stays queued changes, and rand_2c on
-       tiny does not measure it. fence_mp_nofence, which needs an entry to
-       stay queued, has not been run against this row.
-31     A FENCE that does not wait for its marked entries. The marked entries
-       are applied in the idle slots while the FENCE waits for the earlier
-       hits to respond, even with seven entries queued (section 8.1), so
-       the wait is not seen at the ports.
 39, 40 Waived. The 64-cycle count of the LR hold in ``jl2_req_book``.
        Every MSHR opened by an LR keeps its own hold flag and 64-cycle
        count from the same install and ends the hold by itself, so the
