@@ -369,6 +369,7 @@ module jl2_tests #(
   `include "tests_maint.svh"
   `include "tests_reset.svh"
   `include "tests_hit.svh"
+  `include "tests_pin.svh"
 
   // ==========================================================================
   // Main
