@@ -60,8 +60,8 @@ CAPACITY, WAYS and MSHRS each take both ends of the range of the interface
 specification (section 2) and the middle, IQ_DEPTH takes 0, 1, 4 and 8, and
 VICTIMS, SNOOP_DEPTH and PADDR_WIDTH take both ends. The builds sets64 and
 sets4k also reach the fewest and the most sets of the range. The tiny build
-is below the product range and matches the formal build. The builds
-iq1 serves the fence tests.
+is below the product range and matches the formal build. The build iq1
+serves the fence tests at IQ_DEPTH 1 with the default sizes.
 
 3 Home model
 ============
@@ -715,87 +715,86 @@ addr_top     Two lines that differ only in address bit          one, small, larg
 ============ ================================================== ====================
 
 The random test of several caches runs on every build of section 2 that
-holds more than one cache: rand_4c on four and sets64, rand_2c on small,
-large, sets4k and tiny. The snoop bound is measured at both MSHR ends
+holds more than one cache: rand_4c on four and sets64, rand_2c on two, small,
+large, sets4k, tiny and iq1. The snoop bound is measured at both MSHR ends
 (snoop_bound on small and large), and the message-passing test runs at
-IQ_DEPTH 0, 1, 4 and 8 (fence_mp on small, iq1, sets4k and two). It needs
-256 sets at least, so it does not run on sets64. The
-directed tests evict_dirty, snp_s_inv_full and snp_victim also run on
-sets64 and sets4k.
+IQ_DEPTH 0, 1, 4 and 8 (fence_mp on small, iq1, sets4k and two) and at
+32 MSHRs (fence_mp on large). It needs 256 sets at least, so it does not run
+on sets64. The directed tests evict_dirty, snp_s_inv_full and snp_victim
+also run on sets64 and sets4k.
 
 The tests of CLEAN and INVAL, of the error capture, of the LR hold, of the
 aged install, of register access right after reset and of the RAM tiles
 (``dv/tests/tests_maint.svh``) are listed below with the builds and seeds of
 ``dv/tests/maint.list``. Longer seeds are in ``dv/tests/maint_long.list`` and
-run only in ``make regress``. Arrays above 4096 bits are built from
-register-file tiles. The data banks and, from 128 sets, the tag copies use
-128-deep tiles, the tag copies of 64 sets use 64-deep tiles, and the replay
-queue data and, at 32 MSHRs, the fill buffers use 32-deep tiles. The build
-sets64 (CAPACITY 65536, WAYS 16, MSHRS 32) holds 64-deep and 32-deep tiles,
-and ram_tiles uses its cache 0 only. The replay queue data has 16 rows, so
-only the fill buffers at 32 MSHRs (builds sets64 and large) reach the upper
-half of a 32-deep tile. For this reason ram_tiles opens one load miss per
-MSHR at once before it writes the sets.
+run only in ``make regress``.
 
-================= ============================================== ========================
-Test              Shows                                          Build (seeds)
-================= ============================================== ========================
-maint_rand        CLEAN and INVAL mixed into loads, stores,      four (2), and in make
-                                                                 regress four (1), four
-                                                                 (3 to 6, 3000 ops)
-                  AMOs, LR/SC, PREFETCH_W and FENCE from four
-                  caches on few lines with backpressure on
-                  every link, each CLEAN and INVAL checked as
-                  described below
-maint_victim      CLEAN and INVAL of a dirty line in the victim  two (1)
-                  buffer wait for the entry to free
-maint_mshr        CLEAN and INVAL wait behind an open miss of    two (1)
-                  the line (load, store or AMO)
-maint_queued      CLEAN and INVAL of a line whose SnpInv is      two (1 2)
-                  queued regain it by ReadUnique after the apply
-maint_pinned      CLEAN and INVAL of a line pinned by an         one (1)
-                  earlier CLEAN whose data has no credit
-maint_cross       CLEAN and INVAL crossed by a SnpInv or a       two (1 2)
-                  SnpShared, forced by holding the Writeback
-                  at the home and at random delays. Memory
-                  holds the Writeback data after a SnpShared,
-                  and after a SnpInv only when the data left
-                  in state M. The other cache's INVAL then
-                  leaves memory as the reference model
-maint_pinned_miss A LOAD or STORE of cache 0 meets its own     two (1)
-                  CLEAN while the Writeback waits at the home
-                  and a SnpInv or SnpShared has crossed it. No
-                  request leaves before the Writeback data
-err_ovf           CRD_OVF on each outbound link and IN_OVF on    one (1)
-                  s_snp in ERR_STATUS, ERR_INFO, ERR_ADDR and
-                  irq, a later error keeping the capture
-err_mshr_targets  A grant in S to a ReadUnique or an Upgrade     one (1)
-                  answers every merged target ERROR, one
-                  CompAck, BAD_STATE captured
-err_upg_lost      Both sharers INVAL at once and the home        two (1)
-                  grants the loser's Upgrade without data. The
-                  loser answers ERROR, sends one CompAck and
-                  captures UPG_LOST, and the line then misses
-                  again
-lr_hold_expire    CompAck after an LR grant waits 64 cycles,     two (1)
-                  also after the UpgradeGrant of an LR on an S
-                  line, another cache's store waits for it, an
-                  SC or a plain miss releases it at once
-lr_hold_merged    An LR merged behind a store or load miss of    two (1)
-                  its line gets no CompAck hold, a prompt SC
-                  succeeds when no other cache stores, and
-                  memory ends as the reference model
-install_age       Installs win P0 against waiting snoop ops      one (1)
-                  while SnpShared streams and core responses
-                  stall, counted by jl2_arb_cnt_chk, the snoop
-                  bound held
-apb_first_cycle   APB read and write with the setup or the       one (1)
-                  access phase in the first cycle after reset
-ram_tiles         Every set and way written and read back as     one (1), sets64 (1),
-                  hits, and one load miss per MSHR with all      and in make regress
-                  MSHRs busy, on 128-deep, 64-deep and 32-deep   large (1)
-                  tiles
-================= ============================================== ========================
+==================== ============================================== ========================
+Test                 Shows                                          Build (seeds)
+==================== ============================================== ========================
+maint_rand           CLEAN and INVAL mixed into loads, stores,      four (2), and in make
+                                                                    regress four (1), four
+                                                                    (3 to 6, 3000 ops)
+                     AMOs, LR/SC, PREFETCH_W and FENCE from four
+                     caches on few lines with backpressure on
+                     every link, each CLEAN and INVAL checked as
+                     described below
+maint_victim         CLEAN and INVAL of a dirty line in the victim  two (1)
+                     buffer wait for the entry to free
+maint_mshr           CLEAN and INVAL wait behind an open miss of    two (1)
+                     the line (load, store or AMO)
+maint_queued         CLEAN and INVAL of a line whose SnpInv is      two (1 2)
+                     queued regain it by ReadUnique after the apply
+maint_pinned         CLEAN and INVAL of a line pinned by an         one (1)
+                     earlier CLEAN whose data has no credit
+maint_cross          CLEAN and INVAL crossed by a SnpInv or a       two (1 2)
+                     SnpShared, forced by holding the Writeback
+                     at the home and at random delays. Memory
+                     holds the Writeback data after a SnpShared,
+                     and after a SnpInv only when the data left
+                     in state M. The other cache's INVAL then
+                     leaves memory as the reference model
+maint_pinned_miss    A LOAD or STORE of cache 0 meets its own       two (1)
+                     CLEAN while the Writeback waits at the home
+                     and a SnpInv or SnpShared has crossed it. No
+                     request leaves before the Writeback data
+maint_pinned_install A LOAD or STORE of cache 0 after a SnpInv      two (1)
+                     crossed its CLEAN, issued from 6 cycles
+                     before the WbAck reaches the cache to 16
+                     after it. No request leaves before the
+                     Writeback data, and the sweep places requests
+                     in each of the 8 cycles before the CLEAN's
+                     OKAY
+err_ovf              CRD_OVF on each outbound link and IN_OVF on    one (1)
+                     s_snp in ERR_STATUS, ERR_INFO, ERR_ADDR and
+                     irq, a later error keeping the capture
+err_mshr_targets     A grant in S to a ReadUnique or an Upgrade     one (1)
+                     answers every merged target ERROR, one
+                     CompAck, BAD_STATE captured
+err_upg_lost         Both sharers INVAL at once and the home        two (1)
+                     grants the loser's Upgrade without data. The
+                     loser answers ERROR, sends one CompAck and
+                     captures UPG_LOST, and the line then misses
+                     again
+lr_hold_expire       CompAck after an LR grant waits 64 cycles,     two (1)
+                     also after the UpgradeGrant of an LR on an S
+                     line, another cache's store waits for it, an
+                     SC or a plain miss releases it at once
+lr_hold_merged       An LR merged behind a store or load miss of    two (1)
+                     its line gets no CompAck hold, a prompt SC
+                     succeeds when no other cache stores, and
+                     memory ends as the reference model
+install_age          Installs win P0 against waiting snoop ops      one (1)
+                     while SnpShared streams and core responses
+                     stall, counted by jl2_arb_cnt_chk, the snoop
+                     bound held
+apb_first_cycle      APB read and write with the setup or the       one (1)
+                     access phase in the first cycle after reset
+ram_tiles            Every set and way written and read back as     one (1), sets64 (1),
+                     hits, and one load miss per MSHR with all      and in make regress
+                     MSHRs busy, on 128-deep, 64-deep and 32-deep   large (1), sets4k (1)
+                     tiles
+==================== ============================================== ========================
 
 The test err_mshr_targets passes on the design with the error answers of
 parked requests (build one, seed 1): every merged target answers ERROR,
@@ -807,6 +806,49 @@ after the refused UpgradeGrant. In install_age the snoop stream reaches
 about 0.6 snoop ops per cycle, because eight snoop credits cover the round
 trip of a snoop, so the installs are also held back by core response
 backpressure until they age.
+
+maint_pinned_install on build two, seed 1, accepted 26 of its 48 requests
+before the CLEAN's OKAY, at least two in each of the 8 cycles before it,
+and every LOAD or STORE sent its ReadShared or ReadUnique after the last
+Writeback data beat.
+
+Arrays above 1024 bits are built from register-file tiles (architecture
+specification, section 3). The tile depth is 128 rows for arrays of 128 rows
+or more, 64 rows above 32 rows and 32 rows otherwise. The arrays of each
+build of section 2 are listed below with their rows, bits per row and tile
+depth.
+
+=================== ============= ============= ============= ============ ============
+Build               Tag copy      Data bank     PLRU          Replay queue Fill buffer
+=================== ============= ============= ============= ============ ============
+one, two, four, iq1 512 × 288,    2048 × 256,   512 × 7,      16 × 288,    16 × 256,
+                    128           128           128           32           32
+small               256 × 84, 128 512 × 256,    flops         16 × 288, 32 flops
+                                  128
+large               1024 × 624,   8192 × 256,   1024 × 15,    16 × 288, 32 32 × 256,
+                    128           128           128                        32
+sets64              64 × 688, 64  512 × 256,    flops         16 × 288, 32 32 × 256,
+                                  128                                      32
+sets4k              4096 × 68,    8192 × 256,   4096 × 3,     16 × 288, 32 flops
+                    128           128           128
+tiny                flops         flops         flops         16 × 288, 32 flops
+=================== ============= ============= ============= ============ ============
+
+ram_tiles writes and reads back every row of the tag copies and data banks
+of cache 0, and every fill buffer row through one load miss per MSHR, all
+open at once. The replay queue has 16 rows in every build, so only the fill
+buffers at 32 MSHRs reach the upper half of a 32-deep tile. In ``make test``
+ram_tiles runs on one (128-deep tiles in several rows of tiles, 32-deep
+tiles with 16 rows used) and on sets64 (64-deep tiles, 32-deep tiles with
+all 32 rows used, 128-deep data banks), so every tile depth that a build
+uses is reached with rows in both halves of its tiles. Mutants 42 to 44
+drop the writes to the upper half of every tile of one depth, and each is
+killed by ram_tiles. The arrays of large and sets4k, with up to 64 rows of
+tiles per array, are swept by ram_tiles on large and sets4k in ``make
+regress``. In ``make test`` the builds large and sets4k reach their tiles
+through the random and parameter tests, on a few sets only. ram_tiles fills
+empty ways, so it does not check the PLRU array, which is checked by
+way_plru on one set.
 
 A CLEAN or INVAL of maint_rand is checked once its response has arrived,
 its Writeback data, EvictClean or CompAck has reached the home, the home
@@ -869,7 +911,8 @@ hit_beside_miss  Load hits within 5 cycles of acceptance during one (1)
                  drains eight targets
 compack_targets  Stores and loads accepted during a miss are    one (1 2)
                  performed before its CompAck, so a snoop held
-                 at the home until the CompAck finds every store
+                 at the home until the CompAck finds every
+                 store
 ================ ============================================== ========================
 
 8.1 Message passing and loaded queues
@@ -1079,6 +1122,30 @@ Target             Runs
                    shipped build, outside CI. Fails unless every proof passes
 ================== ============================================================
 
+The test lists are read by ``dv/tb/run_tests.sh`` and run as listed below.
+
+============================ ================ ===============================================
+List                         Target           Tests
+============================ ================ ===============================================
+``dv/tb/tests.list``         ``make test``    Directed tests of one cache, review findings,
+                                              Murphi counterexamples
+``dv/ref/tests.list``        ``make test``    System tests against the reference model,
+                                              performance figures
+``dv/tests/param.list``      ``make test``    Random tests and parameter tests at the
+                                              parameter ends, snoop bound and message passing
+                                              at the MSHR and IQ_DEPTH ends
+``dv/tests/maint.list``      ``make test``    CLEAN and INVAL, error capture, LR hold, aged
+                                              install, APB after reset, RAM tiles on one and
+                                              sets64
+``dv/tests/fence.list``      ``make test``    Message passing and loaded queues
+``dv/tests/reset.list``      ``make test``    Reset with busy queues, hits beside misses
+``dv/tests/rand_long.list``  ``make regress`` Long seeds of the random tests
+``dv/tests/maint_long.list`` ``make regress`` Long seeds of maint_rand, maint_queued and
+                                              maint_cross, ram_tiles on large and sets4k
+``dv/tests/fence_long.list`` ``make regress`` 10,000 iterations of the message-passing tests,
+                                              long seeds of the loaded-queue mode
+============================ ================ ===============================================
+
 The random tests of several caches run in both places, as listed below
 (``dv/tests/param.list``, ``dv/ref/tests.list`` and
 ``dv/tests/rand_long.list``).
@@ -1094,6 +1161,8 @@ rand_2c small   seeds 1 and 2    seeds 101 to 120
 rand_2c large   seeds 1 and 2    seeds 101 to 115
 rand_2c sets4k  seeds 1 and 2    seeds 101 to 120
 rand_2c tiny    seeds 1 and 2    seeds 101 to 120
+rand_2c two     seed 1           seeds 101 to 105
+rand_2c iq1     seeds 1 and 2    seeds 101 to 105
 ======= ======= ================ ============================================
 
 A failing regression seed is listed in ``dv/tests/known_failures.txt`` as
@@ -1240,8 +1309,8 @@ cg_inv_queue full x marked            A full queue with a marked entry needs the
 --------------------
 
 The snoop bound and the message-passing test were also run at the ends of
-MSHRS and IQ_DEPTH, seed 1, with the figures below. The current fence_mp
-was not run on sets4k here.
+MSHRS and IQ_DEPTH, seed 1, with the figures below. The rows for large and
+sets4k were run on the RTL of commit 23b172d, the others on earlier RTL.
 
 =========== ====== ============================================ =================
 Test        Build  Figure                                       Target
@@ -1250,8 +1319,12 @@ snoop_bound small  8 cycles at most over 96 snoops, 4 of 4      20 at most
                    MSHRs busy
 snoop_bound large  9 cycles at most over 96 snoops, 32 of 32    20 at most
                    MSHRs busy
+fence_mp    large  2000 iterations, 730 FENCEs with a queued,   none allowed
+                   no reordering (32 MSHRs)
 fence_mp    small  2000 iterations, no reordering (IQ_DEPTH 0)  none allowed
 fence_mp    iq1    2000 iterations, no reordering (IQ_DEPTH 1)  none allowed
+fence_mp    sets4k 2000 iterations, 740 FENCEs with a queued,   none allowed
+                   no reordering (IQ_DEPTH 4, 4 MSHRs)
 =========== ====== ============================================ =================
 
 The parameter tests of section 8 passed on one, small, large, sets64 and
@@ -1309,6 +1382,12 @@ two    maint_cross  3 to 5                           3      0
 large  ram_tiles    1                                1      0
 ====== ============ ================================ ====== ======
 
+The entries added to the regression lists later were run on their own on
+the RTL of commit 23b172d with the testbench builds of ``make test``:
+rand_2c seeds 101 to 105 at 3,000 operations on two and on iq1 (10 runs,
+all passed) and ram_tiles on sets4k (passed, 16,384 lines written and read
+back). ram_tiles on large passed again on that RTL.
+
 11.5 Mutants
 ------------
 
@@ -1341,6 +1420,23 @@ target. Row 80 sends CompAck before the merged requests of a miss are
 performed, row 81 parks every request to a line without an MSHR while any
 MSHR is open, and row 82 keeps MSHR entries valid through reset.
 
+Rows 90 to 94 break logic that the maintenance and LR tests target and
+that no earlier row reached. Row 90 sends the Writeback data of a CLEAN or
+INVAL in state I when a SnpShared has left the line in O, so the home drops
+the dirty data. Row 91 lets a request pass an open CLEAN MSHR of its line,
+and row 92 is the same change run against maint_pinned. Row 93 ends the
+CompAck hold of an LR in the MSHR at once, and row 94 ends it only when the
+reservation is used or cleared. In rows 90, 91 and 94 a bound checker
+stops the run before the test's own check (``jl2_top_chk`` on Writeback
+data in state I from a dirty line and on a missing CompAck, and
+``jl2_mshr_chk`` on two MSHRs of one line). Run again with
+``+verilator+error+limit+1000``, the tests report their own checks:
+maint_cross "memory is not the last write" after every SnpShared crossing
+held at the home, maint_pinned_miss "requests while the CLEAN is open" and
+"request before the Writeback data was done", and lr_hold_expire no
+CompAck of its line within 400 cycles of the fill. Row 93 fails
+lr_hold_expire with the CompAck 9 cycles after the fill, against 64 to 88.
+
 The results below come from the last run of ``make mutants``, except rows
 19, 21, 23, 24, 26 and 80 to 82, which were run afterwards on their own
 with ``dv/mutants/run.sh`` against the tests now in their rows, or proved
@@ -1348,7 +1444,8 @@ by ``make eqy``, and rows 10, 15, 25, 39, 40, 41, 44, 47, 60 and 61, which
 were run one or two at a time with ``dv/mutants/run.sh`` against the
 maintenance tests of this revision. Rows 10, 15, 25 and 41 were run on the
 design with the error answers of parked requests, against err_mshr_targets,
-which now names them.
+which now names them. Rows 47 and 90 to 94 were run one at a time with
+``dv/mutants/run.sh`` on the RTL of commit 23b172d.
 
 ========== ===== ===================================================================
 Result     Rows  Row numbers
