@@ -1439,6 +1439,11 @@ held at the home, maint_pinned_miss "requests while the CLEAN is open" and
 "request before the Writeback data was done", and lr_hold_expire no
 CompAck of its line within 400 cycles of the fill. Row 93 fails
 lr_hold_expire with the CompAck 9 cycles after the fill, against 64 to 88.
+Row 95 is the change of row 91 run against maint_pinned_install. The same
+checker stops it first, and with the limit raised the test reports a
+request before the Writeback data was done for every LOAD and STORE issued
+from 6 cycles before the WbAck reached the cache to the cycle it did. Row 47 now names
+maint_pinned_install and survives it (see the survivors below).
 
 The results below come from the last run of ``make mutants``, except rows
 19, 21, 23, 24, 26 and 80 to 82, which were run afterwards on their own
@@ -1447,15 +1452,16 @@ by ``make eqy``, and rows 10, 15, 25, 41, 44, 47, 60 and 61, which
 were run one or two at a time with ``dv/mutants/run.sh`` against the
 maintenance tests of this revision. Rows 10, 15, 25 and 41 were run on the
 design with the error answers of parked requests, against err_mshr_targets,
-which now names them. Rows 47 and 90 to 94 were run one at a time with
-``dv/mutants/run.sh`` on the RTL of commit 23b172d.
+which now names them. Rows 47 and 90 to 95 were run one at a time with
+``dv/mutants/run.sh``, rows 47 and 90 to 94 on the RTL of commit 23b172d
+and row 95 on the RTL of commit 58e2d10.
 
 ========== ===== ===================================================================
 Result     Rows  Row numbers
 ========== ===== ===================================================================
-Killed     45    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82
+Killed     50    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82, 90, 91, 93, 94, 95
 Equivalent 2     24, 26
-Survived   6     19, 21, 23, 29, 31, 47
+Survived   7     19, 21, 23, 29, 31, 47, 92
 Gone       4     3, 14, 39, 40
 ========== ===== ===================================================================
 
@@ -1503,13 +1509,21 @@ Row    Reason it survives
        are applied in the idle slots while the FENCE waits for the earlier
        hits to respond, even with seven entries queued (section 8.1), so
        the wait is not seen at the ports.
-47     A request that meets a line pinned by an earlier CLEAN.
-       maint_pinned_miss sends a LOAD or STORE after a SnpInv or SnpShared
-       has crossed the CLEAN, so the tags no longer hold the line in M and
-       only the open CLEAN MSHR can hold the request back. With the row
-       applied the run is the same to the cycle. eqy proved
-       ``jl2_req_decide`` with the row equal to the unchanged module at its
-       own ports (606 of 606 partitions) before the error-answer change of
-       the same module. The proof has not been repeated on the current
-       module or by ``make eqy``.
+47     A request that meets a line pinned by an earlier CLEAN. The row
+       survives maint_pinned_miss and maint_pinned_install, which sweeps
+       the request across the install of the CLEAN. With the row applied
+       a LOAD or STORE that hits the line and reaches the pipeline in the
+       one cycle in which the CLEAN's install is written is answered at
+       once, instead of after the Writeback data has left. The interface
+       specification allows both, because the pin lasts from the Writeback
+       until the WbAck (section 6.3) and only a miss must wait for the
+       victim entry, so no test of the specification can catch the row. A
+       test of the pipeline timing of the architecture specification
+       could. The eqy result recorded earlier for this row is withdrawn,
+       because inputs are known for which the module outputs differ.
+92     The change of row 91 run against maint_pinned. There the line is
+       still M and pinned in the tags when the second op arrives, and the
+       pin holds the op, so the run does not change. The same change is
+       killed by maint_pinned_miss (row 91) and maint_pinned_install
+       (row 95).
 ====== ======================================================================
