@@ -43,7 +43,7 @@ R5   A ReadShared overtook an EvictClean at the   serious  The home serves one c
      valid S copy                                          request link
 R6   The invalidation queue was checked at P1     minor    The fabric interface checks the queue at jl2_sys_iq_chk,
      only, so a message decided just before a              send time                                jl2_fabric_if_chk in every
-     push was sent for a queued line                                                                test
+     push was sent for a queued line                                                                test, make formal
 R7   E to M on store hits took the single core    minor    Both tag copies have one read and one    hit_rate
      tag port and halved the store rate                    write port
 R8   An Upgrade MSHR released its way at the S    serious  The way stays reserved from allocation   rand_2c
@@ -55,7 +55,7 @@ R9   Replay space was checked at acceptance, so   serious  A replay slot is rese
 R10  Fill writes from a fixed delay chain held    serious  Fills wait in the fill buffer and the    snoop_bound
      the banks through a fill burst and kept               install op writes them at P3. Every bank
      snoop ops out for about 32 cycles                     access is at P3
-R11  SnpShared turned clean victims into O,       minor    Victims follow the state table           test not yet written
+R11  SnpShared turned clean victims into O,       minor    Victims follow the state table           review_victim_snp_shared
      making a second owner
 R12  A 12-bit physical address left no tag bits   minor    PADDR_WIDTH ranges from 32 to 52         make lint (builds small
      at any product size                                                                            and large)
@@ -98,8 +98,8 @@ M2   LOAD, STORE, LOAD to one line under an S     serious  CompAck waits only fo
      which waited for the STORE, which waited for          cannot serve
      the Upgrade after CompAck
 M3   With UpgradeGrant always E, PREFETCH_W on an serious  UpgradeGrant is M when the requester     make model (protocol
-     O line with a sharer, then eviction, lost             held O or an invalidated owner returned  runs), directed test not
-     the dirty data                                        dirty data (as S1)                       yet written
+     O line with a sharer, then eviction, lost             held O or an invalidated owner returned  runs),
+     the dirty data                                        dirty data (as S1)                       review_upgrade_owner_evict
 L1   CLEAN of every way of a set, then a miss to  serious  A request waiting for a free way is      clean_pin_set
      the set: the ways stayed pinned until the             also woken when a victim slot frees,
      CLEAN data left, and the miss waited for an           which releases a CLEAN pin

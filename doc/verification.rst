@@ -684,6 +684,25 @@ model_store_between_loads   LOAD, STORE, LOAD to one line under an S tiny (1 2 3
                             grant, CompAck before the Upgrade        two (1 2)
 =========================== ======================================== ==================
 
+The two tests below cover review rows R11 and M3. They are listed in
+``dv/tests/review.list``. In review_victim_snp_shared the home holds back
+the request credits of cache 0 (``cfg.req_crd_hold``) and the cache spends
+the ones it has on misses to empty sets, so the EvictClean of the clean
+victim waits while the snoop finds it. The state of the victim is sampled
+every cycle from the ownership check's state export.
+
+=========================== ======================================== ==================
+Test                        Shows                                    Build (seeds)
+=========================== ======================================== ==================
+review_victim_snp_shared    E and S victims waiting for request      two (1 2, 3
+                            credit answer SnpShared with SnpResp S   +STRESS=1)
+                            and no data, stay clean and leave by
+                            EvictClean
+review_upgrade_owner_evict  PREFETCH_W on an O line beside a sharer  two (1 2, 3
+                            gets UpgradeGrant M, and the eviction    +STRESS=1)
+                            writes the dirty data to home memory
+=========================== ======================================== ==================
+
 The tests below exercise the resources that the parameters size. They are
 in ``dv/tests/tests_param.svh`` and watch the ports of cache 0. Each runs on
 the builds that put its parameter at its ends, listed in
@@ -1482,6 +1501,10 @@ checker stops it first, and with the limit raised the test reports a
 request before the Writeback data was done for every LOAD and STORE issued
 from 6 cycles before the WbAck reached the cache to the cycle it did. Row 47 now names
 maint_pinned_install and survives it (see the survivors below).
+Row 100 turns every valid victim entry that a SnpShared hits into O, clean
+ones included (review row R11). It was run on its own with the steps of
+``dv/mutants/run.sh`` and is killed by review_victim_snp_shared, which finds
+the E victim in O after the snoop.
 
 The results below come from the last run of ``make mutants``, except rows
 19, 21, 23, 24, 26, 29, 31 and 80 to 82, which were run afterwards on their
@@ -1497,7 +1520,7 @@ and row 95 on the RTL of commit 58e2d10.
 ========== ===== ===================================================================
 Result     Rows  Row numbers
 ========== ===== ===================================================================
-Killed     52    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 29, 30, 31, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82, 90, 91, 93, 94, 95
+Killed     53    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 29, 30, 31, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82, 90, 91, 93, 94, 95, 100
 Equivalent 2     24, 26
 Survived   5     19, 21, 23, 47, 92
 Gone       4     3, 14, 39, 40
