@@ -9,6 +9,12 @@
 # same unit in the sources. The RAM macros are read as black boxes in both.
 # A row is proved only when eqy ends with PASS on every build. A failed,
 # undecided or broken run fails the target.
+#
+# Partitions are proved with the sby strategy (smtbmc, k-induction). The sat
+# strategy of this eqy passes every partition that holds a register of the
+# gate, whatever it computes: it asks for an undefined initial state and a
+# defined $anyinit at once, so the solver finds no model to refute. A planted
+# difference is therefore proved first and must fail, or no row is run.
 set -u
 cd "$(dirname "$0")/../../.."
 table=dv/mutants/mutants.tsv
@@ -23,7 +29,47 @@ else
   mapfile -t rows < <(sed -e 's/#.*//' "$list" | awk 'NF >= 2 {print $1}')
 fi
 command -v "$EQY" > /dev/null || { echo "eqy: $EQY not found"; exit 1; }
-[ ${#rows[@]} -gt 0 ] || { echo "eqy: no rows to prove"; exit 1; }
+
+# Prover settings of every run
+strategy() {
+  echo "[strategy sby]"
+  echo "use sby"
+  echo "depth 10"
+  echo "engine smtbmc yices"
+}
+
+# Control: a register that loads the inverse of its input must not pass
+control=$out/control
+rm -rf "$control"
+mkdir -p "$control"
+{
+  echo "module control (input clk, input rst_n, input d, output reg q);"
+  echo "  always @(posedge clk) if (!rst_n) q <= 1'b0; else q <= d;"
+  echo "endmodule"
+} > "$control/gold.v"
+sed 's/q <= d;/q <= ~d;/' "$control/gold.v" > "$control/gate.v"
+{
+  echo "[gold]"
+  echo "read_verilog gold.v"
+  echo "prep -top control"
+  echo
+  echo "[gate]"
+  echo "read_verilog gate.v"
+  echo "prep -top control"
+  echo
+  strategy
+} > "$control/control.eqy"
+(cd "$control" && "$EQY" -f -j 1 -d run control.eqy) > "$control/control.log" 2>&1
+if grep -q "DONE (FAIL" "$control/control.log"; then
+  echo "eqy: planted control difference found"
+else
+  echo "eqy: planted control difference not found, no proof can be trusted, see $control/control.log"
+  exit 1
+fi
+if [ ${#rows[@]} -eq 0 ]; then
+  echo "eqy: no rows listed in $list"
+  exit 0
+fi
 
 sources=$(sed -e 's/#.*//' rtl/jl2_rtl.f | grep -v '^+' | awk 'NF')
 macros=$(ls rtl/ram/sim/fakeregfile_*.v)
@@ -109,11 +155,9 @@ for id in "${rows[@]}"; do
       echo "[gate]"
       reader "$work/gate" "$unit" "$name" "$params"
       echo
-      echo "[strategy sat]"
-      echo "use sat"
-      echo "depth 10"
+      strategy
     } > "$work/$build.eqy"
-    (cd "$work" && timeout "${EQY_TIMEOUT:-3600}" "$EQY" -f -d "$build" "$build.eqy") \
+    (cd "$work" && timeout "${EQY_TIMEOUT:-3600}" "$EQY" -f -j 1 -d "$build" "$build.eqy") \
       > "$work/$build.log" 2>&1
     if grep -q "DONE (PASS" "$work/$build.log" && [ -f "$work/$build/PASS" ]; then
       proved=$((proved + 1))
