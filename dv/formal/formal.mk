@@ -57,3 +57,26 @@ formal-sim: $(FORMAL_BUILD)/sim/Vjl2_fv_sim
 	  if [ $$rc -eq 0 ] && grep -q "^PASS jl2_fv_sim" $(FORMAL_BUILD)/sim/seed$$seed.log; then \
 	    echo "PASS seed $$seed: $$line"; else echo "FAIL seed $$seed: $$line"; fail=1; fi; \
 	done; exit $$fail
+
+# ----------------------------------------------------------------------------
+# MSHR flags of the book on jl2_top alone, every input free
+# ----------------------------------------------------------------------------
+BOOK_TASKS := book_ind book_pdr
+BOOK_SRCS  := dv/checkers/jl2_req_book_chk.sv
+
+.PHONY: formal-book
+
+$(FORMAL_BUILD)/book/jl2_book.il: $(BOOK_SRCS) $(wildcard rtl/*.v rtl/ram/*.v rtl/ram/sim/*.v rtl/include/*.vh)
+	@mkdir -p $(FORMAL_BUILD)/book
+	@$(YOSYS) -q -l $(FORMAL_BUILD)/book/read.log -p " \
+	  read_slang -D FORMAL -D FV_BOOK --top jl2_top -f $(SIM_F) $(BOOK_SRCS) $(call gparams,formal); \
+	  prep -top jl2_top; flatten; memory_map; opt -fast; \
+	  write_rtlil $@" || { tail -30 $(FORMAL_BUILD)/book/read.log; exit 1; }
+
+formal-book: $(FORMAL_BUILD)/book/jl2_book.il
+	@fail=0; for task in $(BOOK_TASKS); do \
+	  (cd $(FORMAL_DIR)/book && $(SBY) -f -d ../../../$(FORMAL_BUILD)/book/$$task jl2_book.sby $$task) \
+	    > $(FORMAL_BUILD)/book/$$task.log 2>&1; \
+	  echo "$$task: $$(grep -h "DONE" $(FORMAL_BUILD)/book/$$task.log | tail -1)"; \
+	  grep -q "DONE (PASS" $(FORMAL_BUILD)/book/$$task.log || fail=1; \
+	done; exit $$fail
