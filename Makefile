@@ -119,3 +119,4 @@ include dv/formal/formal.mk
 include syn/syn.mk
 include dv/coverage.mk
 include dv/formal/eqy/eqy.mk
+include dv/formal/miter/miter.mk
