@@ -119,10 +119,12 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: syn-tools
 # ============================================================================
 # The synthesized layout netlist runs in Icarus from X. The reset test holds
 # the inputs idle and checks that every control output is known after reset.
-# The read test drives one read miss, a store hit and a read hit through the
-# core and fabric ports. Run make synth first.
-GLS_NETLIST := $(SYN_DIR)/layout/results/asap7/jl2_layout/base/1_2_yosys.v
-GLS_TESTS   := reset read
+# The read test fills eight lines over two sets and every way, stores into
+# each and reads every beat back. Run make synth first. GLS_NETLIST and
+# GLS_DIR point the tests at another netlist, for example a broken copy.
+GLS_NETLIST ?= $(SYN_DIR)/layout/results/asap7/jl2_layout/base/1_2_yosys.v
+GLS_DIR     ?= $(SYN_DIR)/gls
+GLS_TESTS   ?= reset read
 GLS_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
@@ -132,14 +134,14 @@ gls:
 	  command -v $$tool > /dev/null || { echo "gls: $$tool not found on PATH"; exit 1; }; \
 	done
 	@test -f $(GLS_NETLIST) || { echo "gls: no netlist $(GLS_NETLIST), run make synth"; exit 1; }
-	@mkdir -p $(SYN_DIR)/gls
+	@mkdir -p $(GLS_DIR)
 	@status=0; for test in $(GLS_TESTS); do \
-	  echo "gls $$test: layout netlist"; \
-	  iverilog -g2005 -o $(SYN_DIR)/gls/$$test.vvp -s jl2_gls_$${test}_tb \
+	  echo "gls $$test: $(GLS_NETLIST)"; \
+	  iverilog -g2005 -o $(GLS_DIR)/$$test.vvp -s jl2_gls_$${test}_tb -I dv/gls \
 	    dv/gls/jl2_gls_$${test}_tb.v $(GLS_NETLIST) $(GLS_CELLS) $(MACRO_SIM) \
-	    > $(SYN_DIR)/gls/$$test.compile.log 2>&1 \
-	    || { tail -20 $(SYN_DIR)/gls/$$test.compile.log; status=1; continue; }; \
-	  vvp -n $(SYN_DIR)/gls/$$test.vvp > $(SYN_DIR)/gls/$$test.log 2>&1; \
-	  grep "^gls $$test" $(SYN_DIR)/gls/$$test.log; \
-	  grep -qx PASS $(SYN_DIR)/gls/$$test.log || { tail -20 $(SYN_DIR)/gls/$$test.log; echo "gls $$test: FAIL"; status=1; }; \
+	    > $(GLS_DIR)/$$test.compile.log 2>&1 \
+	    || { tail -20 $(GLS_DIR)/$$test.compile.log; echo "gls $$test: FAIL (compile)"; status=1; continue; }; \
+	  vvp -n $(GLS_DIR)/$$test.vvp > $(GLS_DIR)/$$test.log 2>&1; \
+	  grep "^gls $$test" $(GLS_DIR)/$$test.log; \
+	  grep -qx PASS $(GLS_DIR)/$$test.log || { tail -20 $(GLS_DIR)/$$test.log; echo "gls $$test: FAIL"; status=1; }; \
 	done; exit $$status
