@@ -34,7 +34,7 @@ layout    CAPACITY=32768 WAYS=4                          ``make synth``
 pnr_<u>   CAPACITY=32768 WAYS=4, one unit (section 7)    ``make pnr``
 ========= ============================================== =======================
 
-The layout build synthesizes to about 229,000 cells, which is more than the
+The layout build synthesizes to about 181,000 cells, which is more than the
 flow places and routes within the run time and memory of one machine.
 ``make pnr`` therefore lays it out unit by unit, as section 7 describes.
 
@@ -116,28 +116,32 @@ the SDC, and ``make pnr`` times the reset paths with all others.
 =========
 
 The synthesis results are listed below. They were measured by ``make synth``
-on the RTL of commit 2ad5991, which registers the P3 address in one copy per
-consumer group. The later error answer of parked requests (commits 7da404b
-and a8eb70a, in ``jl2_replay_q``, ``jl2_req_decide`` and ``jl2_req_pipe``)
-has not been synthesized.
+on the RTL of commit fbc8660, which holds the error answer of parked requests
+(``jl2_replay_q``, ``jl2_req_decide`` and ``jl2_req_pipe``) and the shared
+invalidation-queue match (``jl2_iq_match``) and lowest-index pick
+(``jl2_low_pick``). The figures of the previous run, on the RTL of commit
+2ad5991, are given beside them.
 
-============================ ================ ================
-Figure                       default          layout
-============================ ================ ================
-Cells                        215,842          184,536
-Flops                        24,168           24,009
-Area                         111,276.1 um2    36,248.3 um2
-Macros                       319              57
-Worst setup slack, WC        +629.6 ps        +593.7 ps
-Total negative slack, WC     0 ps             0 ps
-============================ ================ ================
+============================ ============= ============= ============= =============
+Figure                       default       default       layout        layout
+                             fbc8660       2ad5991       fbc8660       2ad5991
+============================ ============= ============= ============= =============
+Cells                        214,897       215,842       181,459       184,536
+Flops                        24,186        24,168        24,027        24,009
+Area                         111,299.1 um2 111,276.1 um2 36,170.5 um2  36,248.3 um2
+Macros                       319           319           57            57
+Worst setup slack, WC        +551.6 ps     +629.6 ps     +558.4 ps     +593.7 ps
+Total negative slack, WC     0 ps          0 ps          0 ps          0 ps
+============================ ============= ============= ============= =============
 
 Both builds meet the clock before placement. In both, the worst endpoints
 are the combinational APB read path from ``s_apb_paddr`` to ``s_apb_prdata``
-(depth 8 to 11), which has 1112 ps between the two external delays. The
-macro counts include the MSHR fill buffers, which are register-file tiles
-since the flop limit of ``jl2_sram_1r1w`` is 1024 bits, and in the default
-build the PLRU array (4 tiles).
+(depth 7 to 11), which has 1112 ps between the two external delays. Its
+slack is 78 ps (default) and 35 ps (layout) lower than on commit 2ad5991,
+although ``jl2_regs`` has not changed since. The macro counts include the
+MSHR fill buffers, which are register-file tiles since the flop limit of
+``jl2_sram_1r1w`` is 1024 bits, and in the default build the PLRU array (4
+tiles).
 
 The RTL before the P3 address copies (commit 35d1fae) missed the clock in
 the default build by 1740.2 ps (TNS -10,750,445 ps). All 3000 worst
@@ -153,7 +157,11 @@ The layout figures are in section 7.
 ``make gls`` simulates the synthesized layout netlist of ``make synth`` in
 Icarus with the platform cell models (``*RVT*.v`` and ``empty.v``) and the
 register-file models of ``rtl/ram/sim``. Every flop and macro starts at X.
-Two testbenches in ``dv/gls`` are run, and each prints PASS or FAIL.
+Two testbenches in ``dv/gls`` are run, and each prints its figures and PASS
+or FAIL. Both instance the netlist through ``dv/gls/jl2_gls_dut.vh``, in
+which every port is driven or read by a testbench signal of the same name.
+Outputs are sampled at the falling clock edge. ``GLS_NETLIST`` and
+``GLS_DIR`` point the target at another netlist, for example a broken copy.
 
 The tests are listed below.
 
@@ -161,36 +169,62 @@ The tests are listed below.
 Test        Check
 =========== ==================================================================
 reset       The inputs sit at their idle values and ``rst_n`` is held low for
-            8 cycles. After the first reset edge, every valid, ready and
-            credit output, ``s_apb_pready`` and ``irq`` are low during reset.
-            All twelve control outputs stay known for 2000 cycles after
-            reset, ``s_core_req_ready`` rises and inbound credits are returned.
-read        A 64-byte LOAD misses and must send one ReadShared with the line
-            and node number. The testbench grants the line in E in two beats,
-            and the two response transfers must carry those beats in order.
-            An 8-byte STORE (``wstrb`` 0x0000ff00) then hits and is answered
-            OKAY, and a second 64-byte LOAD must return the merged line with
-            no further fabric request. Exactly one CompAck is expected, and
-            no writeback data, line-loss notice or interrupt.
+            8 cycles. From the second reset cycle on, every valid, ready and
+            credit output, ``s_apb_pready`` and ``irq`` are low. From the
+            half cycle after the release of ``rst_n`` to the end of the test,
+            all twelve control outputs are known. After 2000 idle cycles
+            ``s_core_req_ready`` must have risen and inbound credits must have
+            been returned. ID, STATUS (READY and IDLE set), the four error
+            registers and IRQ_ENABLE must then read their reset values over
+            APB, and CONFIG and CONFIG1 must read known values. A first
+            access follows: a 64-byte LOAD must miss with one ReadShared and,
+            granted in E, give two core responses and one CompAck, and a
+            SnpShared of an absent line must be answered. The registers are
+            read again.
+read        Eight 64-byte LOADs miss, four to the set whose index bits are all
+            one and four to the set whose index bits are all zero, which fills
+            every way of both sets in the layout build. Each must send one
+            ReadShared with its line and node number, and is granted in E
+            with data of its own, odd lines with beat 1 first. Both response
+            beats of every miss are compared. An 8-byte STORE then hits each
+            line, in beat 0 or 1 at one of four byte positions, and a second
+            LOAD of each line, addressed at beat 0 or 1, must return the
+            merged beats, the addressed one first. Exactly eight ReadShared
+            and eight CompAck messages, 32 compared beats and no writeback
+            data, line-loss notice, interrupt or unknown control output are
+            expected.
 =========== ==================================================================
 
-The read test is the top-level test of the synthesized netlist. It was seen
-to fail on a copy of the RTL in which the core interface shifts the store
-byte mask by one byte (bytes 9 to 16 written instead of 8 to 15), where the
-second LOAD returned the wrong bytes. On the RTL with default parameters it
-passes, with one fabric request and one CompAck. It has not been seen to
-fail on a broken netlist.
+The results on the layout netlist of ``make synth`` (RTL of commit fbc8660)
+are listed below.
 
-``make gls`` itself was not run for this release, because the flattened
-layout synthesis it reads did not finish in time. The read test was run instead
-on the layout build assembled from unit netlists: the ten units synthesized
-alone by the flow at CAPACITY=32768 and WAYS=4 with default queue sizes (ABC
-area script), joined by the RTL of ``jl2_top``. It passed, with one fabric
-request, one CompAck and 34 cycles of returned data credits. The reset test
-was started on the same netlist and had not ended when the results were
-collected. It last passed on the flattened netlist of the RTL before the
-request pipeline, snoop and fabric splits, where ``s_core_req_ready`` rose
-128 cycles after reset and inbound credits were returned in 32 cycles.
+=========== ====== =============================================================
+Test        Result Figures printed
+=========== ====== =============================================================
+read        PASS   8 ReadShared, 8 CompAck, 32 beats compared, no unknown
+                   control output, 48 cycles returning a data credit
+reset       FAIL   No control output high or unknown in reset or after it,
+                   ``s_core_req_ready`` high 129 cycles after reset, 35 cycles
+                   returning an inbound credit, first access complete
+                   (ReadShared, two core responses, CompAck, SnpResp). 8 of 18
+                   register reads wrong: ERR_STATUS, ERR_INFO, ERR_ADDR and
+                   ERR_ADDR_HI read X, both times
+=========== ====== =============================================================
+
+The X of the error registers starts at ``err_rsp_reg`` of ``jl2_mshr`` in
+the first cycle after reset. Its X cone in the netlist ends at the payload
+of the two-entry response input queue of ``jl2_fabric_in``
+(``rspq_slot_reg``), which is not reset. The queue valid bits are reset, so
+by the RTL the MSHR file sees no response and captures no error, but the
+mapped logic lets the X of the payload reach the error register, which
+then keeps it because its own clear depends on it. This is X pessimism of
+the simulation. On a copy of the netlist in which the 104 flops of that
+payload were given a synchronous reset, the reset test passed with all 18
+register reads right, so the payload is the only source. On the layout
+netlist of commit 2ad5991 both tests pass.
+
+The tests were seen to fail on broken copies of the netlist, as section
+11.6 of the verification plan lists.
 
 7 Layout
 ========

@@ -1073,6 +1073,9 @@ Target             Runs
 ``make regress``   Builds the configurations named in ``dv/tests/*_long.list``
                    and runs their seeds, three at a time (REGRESS_JOBS),
                    outside CI. The results go to ``build/regress``
+``make gls``       The reset and read tests of ``dv/gls`` on the layout
+                   netlist of ``make synth`` in Icarus, outside CI
+                   (section 11.6)
 ``make eqy``       Applies each mutant row of ``dv/formal/eqy/rows.list`` to
                    a copy of the RTL and proves its unit equivalent to the
                    unit of the sources with eqy, at the parameters of every
@@ -1422,3 +1425,67 @@ Row    Reason it survives
        the same module. The proof has not been repeated on the current
        module or by ``make eqy``.
 ====== ======================================================================
+
+11.6 Gate-level tests
+---------------------
+
+The reset and read tests of ``make gls`` are described in section 6 of the
+synthesis and layout document, with their results on the layout netlist of
+commit fbc8660. The read test passes there. The reset test fails, because
+four error registers read X after reset in the simulation of that netlist.
+
+Both tests were run on broken copies of the layout netlists of ``make
+synth`` on the RTL of commits 2ad5991 and fbc8660, by ``make gls`` with
+``GLS_NETLIST`` pointing at the copy (for 2ad5991 with the same Icarus
+command lines). Each copy has one fault edited into the netlist text.
+Either a flop output is cut from the flop and tied to a constant, or the D
+input of a flop is fed from its own output while ``rst_n`` is low, which
+removes its reset and keeps its power-up X. The copies were made under
+``build/`` and are not part of the repository. The earlier tests drove one
+line in a set with index bit 0 set and sampled the idle outputs 0.5 ns
+after the rising edge. They passed on each of the three copies they were
+run on (netlist of 2ad5991), so both tests were extended to the versions
+now in ``dv/gls`` until every copy failed. The runs are listed below. The
+current tests printed the same messages on both netlists, apart from the
+cycle noted and the four error registers that read X in every reset test
+on fbc8660.
+
+================================ ====== ======== =====================================
+Broken copy                      Test   Earlier  Current test
+                                        test
+================================ ====== ======== =====================================
+``s_core_rsp_data[17]`` tied to  read   not run  FAIL, errors 14. First message
+0 (``u_core_if.port_entry_reg``                  "cycle 150: response id 0 status 0
+bit 17)                                          beat 0 last 0" with the data beside
+                                                 the expected data. The 14 beats of
+                                                 32 with bit 17 set were wrong
+Bank parity select of the read   read   PASS     FAIL, errors 8. First message
+data tied to 1                                   "cycle 338: response id 20 status 0
+(``u_data_ctrl.rd_parity_reg``)                  beat 0 last 0". The eight read-hit
+                                                 beats of the four lines in the set
+                                                 with index bit 0 clear were wrong.
+                                                 The miss responses were right,
+                                                 because they carry the grant data
+Response valid of the core port  reset  PASS     FAIL. "cycle 0: unknown control
+without reset                                    0x0000000100" (``s_core_rsp_valid``
+(``u_core_if.port_valid_reg``)                   in the half cycle after reset), and
+                                                 STATUS read ``00Xx000X`` before and
+                                                 after the first access
+Request-link credit counter      reset  PASS     FAIL. "cycle 2034: unknown control
+without reset                                    100x00000100" on 2ad5991 and "cycle
+(``u_fabric_if.req_crd_reg``,                    2041" on fbc8660 (``m_req_valid``
+4 flops)                                         once a credit arrived), then
+                                                 "request valid x op x", no
+                                                 ReadShared, core response or
+                                                 CompAck, and 1228 cycles with an
+                                                 unknown control
+================================ ====== ======== =====================================
+
+The earlier tests could not fail on the last two copies, because an idle
+credit counter is never seen at the ports and the response valid is
+reloaded at the first clock edge after reset. The parity select survived
+the earlier read test because its one line read the bank it was stuck at.
+On the unbroken netlist of commit 2ad5991 both current tests passed: the
+reset test with ``s_core_req_ready`` high 129 cycles after reset, 18
+register reads right and the first access complete, and the read test with
+8 ReadShared, 8 CompAck and 32 beats compared.
