@@ -138,10 +138,15 @@ Both builds meet the clock before placement. In both, the worst endpoints
 are the combinational APB read path from ``s_apb_paddr`` to ``s_apb_prdata``
 (depth 7 to 11), which has 1112 ps between the two external delays. Its
 slack is 78 ps (default) and 35 ps (layout) lower than on commit 2ad5991,
-although ``jl2_regs`` has not changed since. The macro counts include the
-MSHR fill buffers, which are register-file tiles since the flop limit of
-``jl2_sram_1r1w`` is 1024 bits, and in the default build the PLRU array (4
-tiles).
+although ``jl2_regs`` has not changed since. ``make synth-paths`` found
+none of the 3000 worst endpoints of either build failing. The worst path
+from a register in the default build is the data bank write address, from
+``p3_valid_reg`` of ``jl2_req_pipe`` to a tile of ``jl2_data_ctrl``
+(+1071.9 ps, depth 12). In the layout build it runs within
+``jl2_req_data`` from the P5 set register to the P5 data register
+(+1186.2 ps, depth 32). The macro counts include the MSHR fill buffers,
+which are register-file tiles since the flop limit of ``jl2_sram_1r1w`` is
+1024 bits, and in the default build the PLRU array (4 tiles).
 
 The RTL before the P3 address copies (commit 35d1fae) missed the clock in
 the default build by 1740.2 ps (TNS -10,750,445 ps). All 3000 worst
