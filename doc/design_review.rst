@@ -46,8 +46,8 @@ R6   The invalidation queue was checked at P1     minor    The fabric interface 
      push was sent for a queued line                                                                test, make formal
 R7   E to M on store hits took the single core    minor    Both tag copies have one read and one    hit_rate
      tag port and halved the store rate                    write port
-R8   An Upgrade MSHR released its way at the S    serious  The way stays reserved from allocation   rand_2c
-     install. The line was evicted and the grant           to retire, and an Upgrade reserves the
+R8   An Upgrade MSHR released its way at the S    serious  The way stays reserved from allocation   rand_2c,
+     install. The line was evicted and the grant           to retire, and an Upgrade reserves the   review_upgrade_way
      found no way                                          way of its line
 R9   Replay space was checked at acceptance, so   serious  A replay slot is reserved at P0 for      rand_2c, rand_4c,
      three ops in flight could all need the one            every granted op                         jl2_top_chk watchdog

@@ -342,4 +342,87 @@ task automatic t_review_upgrade_owner_evict();
 endtask
 `JL2_TEST(review_upgrade_owner_evict)
 
+// ============================================================================
+// review_upgrade_way
+// ============================================================================
+// Cache 0 misses on a line that cache 1 holds, so the ReadShared is granted
+// S, and a STORE merged into the miss turns the MSHR into an Upgrade. Two
+// more misses to the same set follow before the grant. At 2 ways the way of
+// the line must stay reserved until the UpgradeGrant, so the later misses
+// evict each other and the store lands.
+localparam int RO_UPG_LATENCY = 150;  // home latency that keeps the grants open
+
+task automatic ro_upgrade_way_round(int k);
+  string        what;
+  line_t        line;
+  line_t        other[2];
+  beat_t        data;
+  int           t_load;
+  int           t_store;
+  int           t_other[2];
+  core_result_t r;
+  longint       since;
+  bit   [2:0]   granted;
+  int           upgs;
+  int           rus;
+  bit   [2:0]   final_state;
+
+  what     = $sformatf("review_upgrade_way %0d", k);
+  line     = line_at(10 * k + 1, k % 2);
+  other[0] = line_at(10 * k + 2, k % 2);
+  other[1] = line_at(10 * k + 3, k % 2);
+  data     = rand_beat();
+  load_check(1, line, mem_read(line), {what, ": load of cache 1"});
+  wait_quiet();
+
+  // Miss, merged store, then two misses to the set before the grant
+  since            = cycle;
+  cfg.home_random  = 0;
+  cfg.home_latency = RO_UPG_LATENCY;
+  nb_load(0, addr_of(line), 1, t_load);
+  nb_store(0, addr_of(line, 1), data, 32'hFFFF_FFFF, t_store);
+  wait_cycles(k);
+  nb_load(0, addr_of(other[0]), 1, t_other[0]);
+  nb_load(0, addr_of(other[1]), 1, t_other[1]);
+
+  wait_ticket(t_load, r);
+  expect_ok(r.status, {what, ": LOAD"});
+  wait_ticket(t_store, r);
+  expect_ok(r.status, {what, ": STORE"});
+  for (int i = 0; i < 2; i++) begin
+    wait_ticket(t_other[i], r);
+    expect_ok(r.status, {what, ": miss to the set"});
+  end
+  wait_quiet();
+  cfg.home_latency = 80;
+
+  granted     = `JL2_ST_I;
+  foreach (fab_log[i])
+  if (fab_log[i].cyc >= since && fab_log[i].cache == 0 && fab_log[i].line == line &&
+        fab_log[i].chan == CH_HDAT && granted == `JL2_ST_I)
+    granted = fab_log[i].state;
+  upgs        = count_msgs(0, CH_REQ, `JL2_REQ_UPG, line, since);
+  rus         = count_msgs(0, CH_REQ, `JL2_REQ_RU, line, since);
+  final_state = mt_state(0, line);
+  $display(
+      "%s: ReadShared granted %s, then %0d Upgrade and %0d ReadUnique, line ends %s, %0d misses to the set",
+      what, ro_state_name(granted), upgs, rus, mt_state_str(0, line), 2);
+  check(granted == `JL2_ST_S, $sformatf(
+        "%s: ReadShared granted %s, expected S", what, ro_state_name(granted)));
+  check(upgs == 1 && rus == 0, $sformatf(
+        "%s: %0d Upgrade and %0d ReadUnique after the S grant, expected one Upgrade", what, upgs,
+        rus));
+  load_check(1, line, put_beat(mem_read(line), 1'b1, data), {what, ": load of cache 1 after"});
+  void'(mt_check_directory(line, what));
+endtask
+
+task automatic t_review_upgrade_way();
+  bit ok;
+  review_need_caches(2, "review_upgrade_way", ok);
+  if (!ok) return;
+  for (int k = 0; k < RO_ROUNDS; k++) ro_upgrade_way_round(k);
+  review_model_ok("review_upgrade_way");
+endtask
+`JL2_TEST(review_upgrade_way)
+
 // verilator lint_on UNUSEDSIGNAL
