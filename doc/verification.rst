@@ -684,7 +684,7 @@ model_store_between_loads   LOAD, STORE, LOAD to one line under an S tiny (1 2 3
                             grant, CompAck before the Upgrade        two (1 2)
 =========================== ======================================== ==================
 
-The two tests below cover review rows R11 and M3. They are listed in
+The three tests below cover review rows R8, R11 and M3. They are listed in
 ``dv/tests/review.list``. In review_victim_snp_shared the home holds back
 the request credits of cache 0 (``cfg.req_crd_hold``) and the cache spends
 the ones it has on misses to empty sets, so the EvictClean of the clean
@@ -701,6 +701,10 @@ review_victim_snp_shared    E and S victims waiting for request      two (1 2, 3
 review_upgrade_owner_evict  PREFETCH_W on an O line beside a sharer  two (1 2, 3
                             gets UpgradeGrant M, and the eviction    +STRESS=1)
                             writes the dirty data to home memory
+review_upgrade_way          A STORE merged into a ReadShared that is tiny (1 2)
+                            granted S becomes an Upgrade, and two
+                            misses to the set before the grant evict
+                            each other, not the line, at 2 ways
 =========================== ======================================== ==================
 
 The tests below were added for mutant rows 19 and 21, which no earlier test
