@@ -177,29 +177,39 @@ module jl2_fabric_in #(
   reg              dat_in_beat_reg;
   reg [     255:0] dat_in_data_reg;
 
+  // The message fields are reset with the valid bits. An unreset field would
+  // carry X from a netlist started at X into the error capture of the MSHR
+  // file, through mapped logic that does not mask it with the valid bit.
   always @(posedge clk) begin
     if (!rst_n) begin
       snp_in_valid_reg <= 1'b0;
+      snp_in_op_reg    <= 1'b0;
+      snp_in_txn_reg   <= 8'd0;
+      snp_in_line_reg  <= {LINE_W{1'b0}};
       dat_in_valid_reg <= 1'b0;
+      dat_in_txn_reg   <= 6'd0;
+      dat_in_line_reg  <= {LINE_W{1'b0}};
+      dat_in_state_reg <= 3'd0;
+      dat_in_beat_reg  <= 1'b0;
     end else begin
       snp_in_valid_reg <= snp_accept;
       dat_in_valid_reg <= dat_accept;
+      if (snp_accept) begin
+        snp_in_op_reg   <= s_snp_op;
+        snp_in_txn_reg  <= s_snp_txn;
+        snp_in_line_reg <= s_snp_line;
+      end
+      if (dat_accept) begin
+        dat_in_txn_reg   <= s_dat_txn;
+        dat_in_line_reg  <= s_dat_line;
+        dat_in_state_reg <= s_dat_state;
+        dat_in_beat_reg  <= s_dat_beat;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (snp_accept) begin
-      snp_in_op_reg   <= s_snp_op;
-      snp_in_txn_reg  <= s_snp_txn;
-      snp_in_line_reg <= s_snp_line;
-    end
-    if (dat_accept) begin
-      dat_in_txn_reg   <= s_dat_txn;
-      dat_in_line_reg  <= s_dat_line;
-      dat_in_state_reg <= s_dat_state;
-      dat_in_beat_reg  <= s_dat_beat;
-      dat_in_data_reg  <= s_dat_data;
-    end
+    if (dat_accept) dat_in_data_reg <= s_dat_data;
   end
 
   assign snp_in_valid   = snp_in_valid_reg;
@@ -255,7 +265,12 @@ module jl2_fabric_in #(
   end
 
   always @(posedge clk) begin
-    if (rspq_push) rspq_slot_reg[rspq_tail_reg] <= {s_rsp_op, s_rsp_txn, s_rsp_line, s_rsp_state};
+    if (!rst_n) begin
+      rspq_slot_reg[0] <= {RSPQ_MSG_W{1'b0}};
+      rspq_slot_reg[1] <= {RSPQ_MSG_W{1'b0}};
+    end else if (rspq_push) begin
+      rspq_slot_reg[rspq_tail_reg] <= {s_rsp_op, s_rsp_txn, s_rsp_line, s_rsp_state};
+    end
   end
 
   assign mshr_rsp_valid = rsp_pop && !rspq_head_vb;
