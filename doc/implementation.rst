@@ -148,6 +148,14 @@ from a register in the default build is the data bank write address, from
 which are register-file tiles since the flop limit of ``jl2_sram_1r1w`` is
 1024 bits, and in the default build the PLRU array (4 tiles).
 
+The layout build was synthesized once more by ``make synth-layout`` on the
+RTL of commit c4caed6, which adds to fbc8660 the free-slot pick at P2 with
+``jl2_low_pick``, the removal of the LR-hold count of ``jl2_req_book`` and
+the reset of the inbound message fields of ``jl2_fabric_in``. It mapped to
+181,546 cells, 24,020 flops, 36,123.0 um2 and 57 macros, with a worst setup
+slack of +505.7 ps at WC on the same APB read path (depth 12) and no
+negative slack. The default build was not synthesized on that RTL.
+
 The RTL before the P3 address copies (commit 35d1fae) missed the clock in
 the default build by 1740.2 ps (TNS -10,750,445 ps). All 3000 worst
 endpoints of that build started at ``p3_addr_reg[7]`` to ``[10]`` in
@@ -200,33 +208,36 @@ read        Eight 64-byte LOADs miss, four to the set whose index bits are all
             expected.
 =========== ==================================================================
 
-The results on the layout netlist of ``make synth`` (RTL of commit fbc8660)
-are listed below.
+The results of ``make gls`` on the layout netlists of commits fbc8660
+(``make synth``) and c4caed6 (``make synth-layout``) are listed below.
 
-=========== ====== =============================================================
-Test        Result Figures printed
-=========== ====== =============================================================
-read        PASS   8 ReadShared, 8 CompAck, 32 beats compared, no unknown
-                   control output, 48 cycles returning a data credit
-reset       FAIL   No control output high or unknown in reset or after it,
-                   ``s_core_req_ready`` high 129 cycles after reset, 35 cycles
-                   returning an inbound credit, first access complete
-                   (ReadShared, two core responses, CompAck, SnpResp). 8 of 18
-                   register reads wrong: ERR_STATUS, ERR_INFO, ERR_ADDR and
-                   ERR_ADDR_HI read X, both times
-=========== ====== =============================================================
+=========== ======= ======= ====================================================
+Test        fbc8660 c4caed6 Figures printed
+=========== ======= ======= ====================================================
+read        PASS    PASS    8 ReadShared, 8 CompAck, 32 beats compared, no
+                            unknown control output, 48 cycles returning a data
+                            credit, on both netlists
+reset       FAIL    PASS    No control output high or unknown in reset or after
+                            it, ``s_core_req_ready`` high 129 cycles after
+                            reset, 35 cycles returning an inbound credit, first
+                            access complete (ReadShared, two core responses,
+                            CompAck, SnpResp), on both netlists. Register reads
+                            wrong: 8 of 18 on fbc8660, 0 of 18 on c4caed6
+=========== ======= ======= ====================================================
 
-The X of the error registers starts at ``err_rsp_reg`` of ``jl2_mshr`` in
-the first cycle after reset. Its X cone in the netlist ends at the payload
-of the two-entry response input queue of ``jl2_fabric_in``
-(``rspq_slot_reg``), which is not reset. The queue valid bits are reset, so
-by the RTL the MSHR file sees no response and captures no error, but the
-mapped logic lets the X of the payload reach the error register, which
-then keeps it because its own clear depends on it. This is X pessimism of
-the simulation. On a copy of the netlist in which the 104 flops of that
-payload were given a synchronous reset, the reset test passed with all 18
-register reads right, so the payload is the only source. On the layout
-netlist of commit 2ad5991 both tests pass.
+On the netlist of fbc8660, ERR_STATUS, ERR_INFO, ERR_ADDR and ERR_ADDR_HI
+read X after reset, both times. The X started at ``err_rsp_reg`` of
+``jl2_mshr`` in the first cycle after reset, and its X cone in the netlist
+ended at the payload of the two-entry response input queue of
+``jl2_fabric_in`` (``rspq_slot_reg``), which was not reset. The queue valid
+bits are reset, so by the RTL the MSHR file sees no response and captures
+no error, but the mapped logic let the X of the payload reach the error
+register, which then kept it because its own clear depends on it. This is
+X pessimism of the simulation. On a copy of that netlist in which the 104
+flops of the payload were given a synchronous reset, the reset test passed
+with all 18 register reads right. Commit f29899a resets the message fields
+of the inbound queues and stages of ``jl2_fabric_in``, and the netlist of
+c4caed6, which contains it, passes both tests.
 
 The tests were seen to fail on broken copies of the netlist, as section
 11.6 of the verification plan lists.

@@ -1424,9 +1424,10 @@ Row    Reason it survives
 ---------------------
 
 The reset and read tests of ``make gls`` are described in section 6 of the
-synthesis and layout document, with their results on the layout netlist of
-commit fbc8660. The read test passes there. The reset test fails, because
-four error registers read X after reset in the simulation of that netlist.
+synthesis and layout document, with their results. Both pass on the layout
+netlist of commit c4caed6. On that of fbc8660 the reset test failed,
+because four error registers read X after reset in the simulation, which
+the reset of the inbound message fields of ``jl2_fabric_in`` removed.
 
 Both tests were run on broken copies of the layout netlists of ``make
 synth`` on the RTL of commits 2ad5991 and fbc8660, by ``make gls`` with
