@@ -60,8 +60,8 @@ CAPACITY, WAYS and MSHRS each take both ends of the range of the interface
 specification (section 2) and the middle, IQ_DEPTH takes 0, 1, 4 and 8, and
 VICTIMS, SNOOP_DEPTH and PADDR_WIDTH take both ends. The builds sets64 and
 sets4k also reach the fewest and the most sets of the range. The tiny build
-is below the product range and matches the formal build. The builds
-iq1 serves the fence tests.
+is below the product range and matches the formal build. The build iq1
+serves the fence tests at IQ_DEPTH 1 with the default sizes.
 
 3 Home model
 ============
@@ -638,6 +638,9 @@ fence_mp                Message passing across two caches with the   two (1)
                         reordering allowed (section 8.1)
 fence_mp_nofence        The same pattern without FENCEs, reordering  two (1)
                         required (section 8.1)
+fence_snoop             A FENCE whose marked entry is held by a      two (1)
+                        stream of snoop ops answers only after its
+                        line-loss notice (section 8.1)
 sys_upgrade_race        Two S holders store at once, the loser's     two (1)
                         Upgrade answered with data
 sys_snoop_victim        A snoop hits an M line in the victim buffer  two (1)
@@ -681,6 +684,25 @@ model_store_between_loads   LOAD, STORE, LOAD to one line under an S tiny (1 2 3
                             grant, CompAck before the Upgrade        two (1 2)
 =========================== ======================================== ==================
 
+The two tests below cover review rows R11 and M3. They are listed in
+``dv/tests/review.list``. In review_victim_snp_shared the home holds back
+the request credits of cache 0 (``cfg.req_crd_hold``) and the cache spends
+the ones it has on misses to empty sets, so the EvictClean of the clean
+victim waits while the snoop finds it. The state of the victim is sampled
+every cycle from the ownership check's state export.
+
+=========================== ======================================== ==================
+Test                        Shows                                    Build (seeds)
+=========================== ======================================== ==================
+review_victim_snp_shared    E and S victims waiting for request      two (1 2, 3
+                            credit answer SnpShared with SnpResp S   +STRESS=1)
+                            and no data, stay clean and leave by
+                            EvictClean
+review_upgrade_owner_evict  PREFETCH_W on an O line beside a sharer  two (1 2, 3
+                            gets UpgradeGrant M, and the eviction    +STRESS=1)
+                            writes the dirty data to home memory
+=========================== ======================================== ==================
+
 The tests below exercise the resources that the parameters size. They are
 in ``dv/tests/tests_param.svh`` and watch the ports of cache 0. Each runs on
 the builds that put its parameter at its ends, listed in
@@ -715,87 +737,86 @@ addr_top     Two lines that differ only in address bit          one, small, larg
 ============ ================================================== ====================
 
 The random test of several caches runs on every build of section 2 that
-holds more than one cache: rand_4c on four and sets64, rand_2c on small,
-large, sets4k and tiny. The snoop bound is measured at both MSHR ends
+holds more than one cache: rand_4c on four and sets64, rand_2c on two, small,
+large, sets4k, tiny and iq1. The snoop bound is measured at both MSHR ends
 (snoop_bound on small and large), and the message-passing test runs at
-IQ_DEPTH 0, 1, 4 and 8 (fence_mp on small, iq1, sets4k and two). It needs
-256 sets at least, so it does not run on sets64. The
-directed tests evict_dirty, snp_s_inv_full and snp_victim also run on
-sets64 and sets4k.
+IQ_DEPTH 0, 1, 4 and 8 (fence_mp on small, iq1, sets4k and two) and at
+32 MSHRs (fence_mp on large). It needs 256 sets at least, so it does not run
+on sets64. The directed tests evict_dirty, snp_s_inv_full and snp_victim
+also run on sets64 and sets4k.
 
 The tests of CLEAN and INVAL, of the error capture, of the LR hold, of the
 aged install, of register access right after reset and of the RAM tiles
 (``dv/tests/tests_maint.svh``) are listed below with the builds and seeds of
 ``dv/tests/maint.list``. Longer seeds are in ``dv/tests/maint_long.list`` and
-run only in ``make regress``. Arrays above 4096 bits are built from
-register-file tiles. The data banks and, from 128 sets, the tag copies use
-128-deep tiles, the tag copies of 64 sets use 64-deep tiles, and the replay
-queue data and, at 32 MSHRs, the fill buffers use 32-deep tiles. The build
-sets64 (CAPACITY 65536, WAYS 16, MSHRS 32) holds 64-deep and 32-deep tiles,
-and ram_tiles uses its cache 0 only. The replay queue data has 16 rows, so
-only the fill buffers at 32 MSHRs (builds sets64 and large) reach the upper
-half of a 32-deep tile. For this reason ram_tiles opens one load miss per
-MSHR at once before it writes the sets.
+run only in ``make regress``.
 
-================= ============================================== ========================
-Test              Shows                                          Build (seeds)
-================= ============================================== ========================
-maint_rand        CLEAN and INVAL mixed into loads, stores,      four (2), and in make
-                                                                 regress four (1), four
-                                                                 (3 to 6, 3000 ops)
-                  AMOs, LR/SC, PREFETCH_W and FENCE from four
-                  caches on few lines with backpressure on
-                  every link, each CLEAN and INVAL checked as
-                  described below
-maint_victim      CLEAN and INVAL of a dirty line in the victim  two (1)
-                  buffer wait for the entry to free
-maint_mshr        CLEAN and INVAL wait behind an open miss of    two (1)
-                  the line (load, store or AMO)
-maint_queued      CLEAN and INVAL of a line whose SnpInv is      two (1 2)
-                  queued regain it by ReadUnique after the apply
-maint_pinned      CLEAN and INVAL of a line pinned by an         one (1)
-                  earlier CLEAN whose data has no credit
-maint_cross       CLEAN and INVAL crossed by a SnpInv or a       two (1 2)
-                  SnpShared, forced by holding the Writeback
-                  at the home and at random delays. Memory
-                  holds the Writeback data after a SnpShared,
-                  and after a SnpInv only when the data left
-                  in state M. The other cache's INVAL then
-                  leaves memory as the reference model
-maint_pinned_miss A LOAD or STORE of cache 0 meets its own     two (1)
-                  CLEAN while the Writeback waits at the home
-                  and a SnpInv or SnpShared has crossed it. No
-                  request leaves before the Writeback data
-err_ovf           CRD_OVF on each outbound link and IN_OVF on    one (1)
-                  s_snp in ERR_STATUS, ERR_INFO, ERR_ADDR and
-                  irq, a later error keeping the capture
-err_mshr_targets  A grant in S to a ReadUnique or an Upgrade     one (1)
-                  answers every merged target ERROR, one
-                  CompAck, BAD_STATE captured
-err_upg_lost      Both sharers INVAL at once and the home        two (1)
-                  grants the loser's Upgrade without data. The
-                  loser answers ERROR, sends one CompAck and
-                  captures UPG_LOST, and the line then misses
-                  again
-lr_hold_expire    CompAck after an LR grant waits 64 cycles,     two (1)
-                  also after the UpgradeGrant of an LR on an S
-                  line, another cache's store waits for it, an
-                  SC or a plain miss releases it at once
-lr_hold_merged    An LR merged behind a store or load miss of    two (1)
-                  its line gets no CompAck hold, a prompt SC
-                  succeeds when no other cache stores, and
-                  memory ends as the reference model
-install_age       Installs win P0 against waiting snoop ops      one (1)
-                  while SnpShared streams and core responses
-                  stall, counted by jl2_arb_cnt_chk, the snoop
-                  bound held
-apb_first_cycle   APB read and write with the setup or the       one (1)
-                  access phase in the first cycle after reset
-ram_tiles         Every set and way written and read back as     one (1), sets64 (1),
-                  hits, and one load miss per MSHR with all      and in make regress
-                  MSHRs busy, on 128-deep, 64-deep and 32-deep   large (1)
-                  tiles
-================= ============================================== ========================
+==================== ============================================== ========================
+Test                 Shows                                          Build (seeds)
+==================== ============================================== ========================
+maint_rand           CLEAN and INVAL mixed into loads, stores,      four (2), and in make
+                                                                    regress four (1), four
+                                                                    (3 to 6, 3000 ops)
+                     AMOs, LR/SC, PREFETCH_W and FENCE from four
+                     caches on few lines with backpressure on
+                     every link, each CLEAN and INVAL checked as
+                     described below
+maint_victim         CLEAN and INVAL of a dirty line in the victim  two (1)
+                     buffer wait for the entry to free
+maint_mshr           CLEAN and INVAL wait behind an open miss of    two (1)
+                     the line (load, store or AMO)
+maint_queued         CLEAN and INVAL of a line whose SnpInv is      two (1 2)
+                     queued regain it by ReadUnique after the apply
+maint_pinned         CLEAN and INVAL of a line pinned by an         one (1)
+                     earlier CLEAN whose data has no credit
+maint_cross          CLEAN and INVAL crossed by a SnpInv or a       two (1 2)
+                     SnpShared, forced by holding the Writeback
+                     at the home and at random delays. Memory
+                     holds the Writeback data after a SnpShared,
+                     and after a SnpInv only when the data left
+                     in state M. The other cache's INVAL then
+                     leaves memory as the reference model
+maint_pinned_miss    A LOAD or STORE of cache 0 meets its own       two (1)
+                     CLEAN while the Writeback waits at the home
+                     and a SnpInv or SnpShared has crossed it. No
+                     request leaves before the Writeback data
+maint_pinned_install A LOAD or STORE of cache 0 after a SnpInv      two (1)
+                     crossed its CLEAN, issued from 6 cycles
+                     before the WbAck reaches the cache to 16
+                     after it. No request leaves before the
+                     Writeback data, and the sweep places requests
+                     in each of the 8 cycles before the CLEAN's
+                     OKAY
+err_ovf              CRD_OVF on each outbound link and IN_OVF on    one (1)
+                     s_snp in ERR_STATUS, ERR_INFO, ERR_ADDR and
+                     irq, a later error keeping the capture
+err_mshr_targets     A grant in S to a ReadUnique or an Upgrade     one (1)
+                     answers every merged target ERROR, one
+                     CompAck, BAD_STATE captured
+err_upg_lost         Both sharers INVAL at once and the home        two (1)
+                     grants the loser's Upgrade without data. The
+                     loser answers ERROR, sends one CompAck and
+                     captures UPG_LOST, and the line then misses
+                     again
+lr_hold_expire       CompAck after an LR grant waits 64 cycles,     two (1)
+                     also after the UpgradeGrant of an LR on an S
+                     line, another cache's store waits for it, an
+                     SC or a plain miss releases it at once
+lr_hold_merged       An LR merged behind a store or load miss of    two (1)
+                     its line gets no CompAck hold, a prompt SC
+                     succeeds when no other cache stores, and
+                     memory ends as the reference model
+install_age          Installs win P0 against waiting snoop ops      one (1)
+                     while SnpShared streams and core responses
+                     stall, counted by jl2_arb_cnt_chk, the snoop
+                     bound held
+apb_first_cycle      APB read and write with the setup or the       one (1)
+                     access phase in the first cycle after reset
+ram_tiles            Every set and way written and read back as     one (1), sets64 (1),
+                     hits, and one load miss per MSHR with all      and in make regress
+                     MSHRs busy, on 128-deep, 64-deep and 32-deep   large (1), sets4k (1)
+                     tiles
+==================== ============================================== ========================
 
 The test err_mshr_targets passes on the design with the error answers of
 parked requests (build one, seed 1): every merged target answers ERROR,
@@ -807,6 +828,49 @@ after the refused UpgradeGrant. In install_age the snoop stream reaches
 about 0.6 snoop ops per cycle, because eight snoop credits cover the round
 trip of a snoop, so the installs are also held back by core response
 backpressure until they age.
+
+maint_pinned_install on build two, seed 1, accepted 26 of its 48 requests
+before the CLEAN's OKAY, at least two in each of the 8 cycles before it,
+and every LOAD or STORE sent its ReadShared or ReadUnique after the last
+Writeback data beat.
+
+Arrays above 1024 bits are built from register-file tiles (architecture
+specification, section 3). The tile depth is 128 rows for arrays of 128 rows
+or more, 64 rows above 32 rows and 32 rows otherwise. The arrays of each
+build of section 2 are listed below with their rows, bits per row and tile
+depth.
+
+=================== ============= ============= ============= ============ ============
+Build               Tag copy      Data bank     PLRU          Replay queue Fill buffer
+=================== ============= ============= ============= ============ ============
+one, two, four, iq1 512 × 288,    2048 × 256,   512 × 7,      16 × 288,    16 × 256,
+                    128           128           128           32           32
+small               256 × 84, 128 512 × 256,    flops         16 × 288, 32 flops
+                                  128
+large               1024 × 624,   8192 × 256,   1024 × 15,    16 × 288, 32 32 × 256,
+                    128           128           128                        32
+sets64              64 × 688, 64  512 × 256,    flops         16 × 288, 32 32 × 256,
+                                  128                                      32
+sets4k              4096 × 68,    8192 × 256,   4096 × 3,     16 × 288, 32 flops
+                    128           128           128
+tiny                flops         flops         flops         16 × 288, 32 flops
+=================== ============= ============= ============= ============ ============
+
+ram_tiles writes and reads back every row of the tag copies and data banks
+of cache 0, and every fill buffer row through one load miss per MSHR, all
+open at once. The replay queue has 16 rows in every build, so only the fill
+buffers at 32 MSHRs reach the upper half of a 32-deep tile. In ``make test``
+ram_tiles runs on one (128-deep tiles in several rows of tiles, 32-deep
+tiles with 16 rows used) and on sets64 (64-deep tiles, 32-deep tiles with
+all 32 rows used, 128-deep data banks), so every tile depth that a build
+uses is reached with rows in both halves of its tiles. Mutants 42 to 44
+drop the writes to the upper half of every tile of one depth, and each is
+killed by ram_tiles. The arrays of large and sets4k, with up to 64 rows of
+tiles per array, are swept by ram_tiles on large and sets4k in ``make
+regress``. In ``make test`` the builds large and sets4k reach their tiles
+through the random and parameter tests, on a few sets only. ram_tiles fills
+empty ways, so it does not check the PLRU array, which is checked by
+way_plru on one set.
 
 A CLEAN or INVAL of maint_rand is checked once its response has arrived,
 its Writeback data, EvictClean or CompAck has reached the home, the home
@@ -869,7 +933,8 @@ hit_beside_miss  Load hits within 5 cycles of acceptance during one (1)
                  drains eight targets
 compack_targets  Stores and loads accepted during a miss are    one (1 2)
                  performed before its CompAck, so a snoop held
-                 at the home until the CompAck finds every store
+                 at the home until the CompAck finds every
+                 store
 ================ ============================================== ========================
 
 8.1 Message passing and loaded queues
@@ -924,12 +989,36 @@ queue peak and the queue occupancy at each FENCE acceptance of that cache.
 With ``+FILLS=n`` the writer also stores n lines that the reader holds in
 S together with a, so that up to seven entries are queued with a.
 
+In fence_mp the marked entries are applied in the idle slots of the
+FENCE's own wait for the earlier hits, so a FENCE that does not wait for
+them goes unseen. fence_snoop closes that gap with snoop ops, which outrank
+every apply at P0. The reader (cache 1) holds a in S, a pool of 16 lines in
+E (one per set from set 40) and keeps 8 to 12 load hits outstanding, a
+number drawn per iteration. Once the writer's store of a = *i* has
+responded, the home snoops every pool line of the reader with SnpInv, as
+probes outside the directory protocol. Each E line needs a snoop op, and
+the reader's SNOOP_DEPTH entries give bursts of eight ops in consecutive
+cycles. After 0 to 12 cycles the reader stops its hits and issues a FENCE
+and then a load of a. The entry of a is then a few cycles old and the queue
+is not full, so between the snoop ops and the earlier hits it has no idle
+slot before the FENCE marks and promotes it. The test runs 200 iterations
+(``+ITERS``) with a fast home (two cycles) and quiet links. A FENCE accepted
+with a queued fails the test when it responds before the line-loss notice
+of a (interface specification, section 7.3), and the load of a that
+follows it fails the test when it finds a still queued or returns an older
+a. The test prints the iterations, the FENCEs that found a queued, those
+answered before the notice, the loads of a that found it queued, the stale
+loads, the stale reads counted by the reference model and the queue
+occupancy at each FENCE acceptance.
+
 With ``+IQ_LOAD`` the random tests rand_2c and rand_4c run on a pool of up
 to 16 lines, fewer when the tags cannot hold them beside one hit line per
 cache. Every cache streams loads, two in three to a line of its own in set 0
 and one in three to the pool, so it holds most pool lines in S while its
 pipeline stays busy. One random operation in ten is a burst that stores to
-every pool line at once. Request gaps and core response stalls are off and
+every pool line at once, and about one in twelve is a sweep that loads
+every pool line, so that the cache holds the whole pool in S when the next
+burst of another cache comes. Request gaps and core response stalls are off and
 the home answers after a fixed two cycles, so the SnpInvs of one burst
 reach the other caches within a few cycles. The test prints the peak
 occupancy of each queue, from the same mirror, and the stale reads counted
@@ -981,14 +1070,25 @@ peak at 7 of 8, so that run fails and is listed as a known failure. The
 loaded-queue mode has not been run on large, sets64, sets4k and tiny.
 
 A FENCE that responds without waiting for its marked entries (mutant 31 of
-``dv/mutants/mutants.tsv``) still survives fence_mp. A FENCE of the reader
-waits for the responses of the ten hits outstanding before it, and the
-marked entries are applied in the idle slots of that wait. With six fill
-lines (``+FILLS=6``, 150 iterations per pair, no response stalls) 36 FENCEs
-of the reader were accepted with seven entries queued, and the mutant still
-survived. With fewer hits outstanding the entries are applied before the
-FENCE is accepted. A test that keeps the pipeline busy with snoop ops
-across the FENCE is needed and not yet written.
+``dv/mutants/mutants.tsv``) survives fence_mp, because the marked entries
+are applied in the idle slots of the FENCE's wait for the ten earlier hits.
+fence_snoop gave the figures below on build two (RTL of commit 23b172d).
+Every FENCE of the reader was accepted with exactly one entry queued, the
+entry of a. With mutant 31 applied to a copy, the load of a after a FENCE
+answered too early still returned the new a, because the apply of a came
+first at P0. Its failures are the notice order and the loads that found a
+queued, not stale data.
+
+====== ==== ========== ============ ============== ============== ======
+Design Seed Iterations FENCEs with  FENCE answered Loads of a     Stale
+                       a queued     before the     with a queued  reads
+                                    notice of a
+====== ==== ========== ============ ============== ============== ======
+RTL    1    200        200          0              0              0
+RTL    2    200        200          0              0              0
+Row 31 1    300        300          36             36             0
+Row 31 2    300        300          33             33             0
+====== ==== ========== ============ ============== ============== ======
 
 9 Cover points
 ==============
@@ -1073,11 +1173,38 @@ Target             Runs
 ``make regress``   Builds the configurations named in ``dv/tests/*_long.list``
                    and runs their seeds, three at a time (REGRESS_JOBS),
                    outside CI. The results go to ``build/regress``
+``make gls``       The reset and read tests of ``dv/gls`` on the layout
+                   netlist of ``make synth`` in Icarus, outside CI
+                   (section 11.6)
 ``make eqy``       Applies each mutant row of ``dv/formal/eqy/rows.list`` to
                    a copy of the RTL and proves its unit equivalent to the
                    unit of the sources with eqy, at the parameters of every
                    shipped build, outside CI. Fails unless every proof passes
 ================== ============================================================
+
+The test lists are read by ``dv/tb/run_tests.sh`` and run as listed below.
+
+============================ ================ ===============================================
+List                         Target           Tests
+============================ ================ ===============================================
+``dv/tb/tests.list``         ``make test``    Directed tests of one cache, review findings,
+                                              Murphi counterexamples
+``dv/ref/tests.list``        ``make test``    System tests against the reference model,
+                                              performance figures
+``dv/tests/param.list``      ``make test``    Random tests and parameter tests at the
+                                              parameter ends, snoop bound and message passing
+                                              at the MSHR and IQ_DEPTH ends
+``dv/tests/maint.list``      ``make test``    CLEAN and INVAL, error capture, LR hold, aged
+                                              install, APB after reset, RAM tiles on one and
+                                              sets64
+``dv/tests/fence.list``      ``make test``    Message passing and loaded queues
+``dv/tests/reset.list``      ``make test``    Reset with busy queues, hits beside misses
+``dv/tests/rand_long.list``  ``make regress`` Long seeds of the random tests
+``dv/tests/maint_long.list`` ``make regress`` Long seeds of maint_rand, maint_queued and
+                                              maint_cross, ram_tiles on large and sets4k
+``dv/tests/fence_long.list`` ``make regress`` 10,000 iterations of the message-passing tests,
+                                              long seeds of the loaded-queue mode
+============================ ================ ===============================================
 
 The random tests of several caches run in both places, as listed below
 (``dv/tests/param.list``, ``dv/ref/tests.list`` and
@@ -1094,6 +1221,8 @@ rand_2c small   seeds 1 and 2    seeds 101 to 120
 rand_2c large   seeds 1 and 2    seeds 101 to 115
 rand_2c sets4k  seeds 1 and 2    seeds 101 to 120
 rand_2c tiny    seeds 1 and 2    seeds 101 to 120
+rand_2c two     seed 1           seeds 101 to 105
+rand_2c iq1     seeds 1 and 2    seeds 101 to 105
 ======= ======= ================ ============================================
 
 A failing regression seed is listed in ``dv/tests/known_failures.txt`` as
@@ -1240,8 +1369,8 @@ cg_inv_queue full x marked            A full queue with a marked entry needs the
 --------------------
 
 The snoop bound and the message-passing test were also run at the ends of
-MSHRS and IQ_DEPTH, seed 1, with the figures below. The current fence_mp
-was not run on sets4k here.
+MSHRS and IQ_DEPTH, seed 1, with the figures below. The rows for large and
+sets4k were run on the RTL of commit 23b172d, the others on earlier RTL.
 
 =========== ====== ============================================ =================
 Test        Build  Figure                                       Target
@@ -1250,8 +1379,12 @@ snoop_bound small  8 cycles at most over 96 snoops, 4 of 4      20 at most
                    MSHRs busy
 snoop_bound large  9 cycles at most over 96 snoops, 32 of 32    20 at most
                    MSHRs busy
+fence_mp    large  2000 iterations, 730 FENCEs with a queued,   none allowed
+                   no reordering (32 MSHRs)
 fence_mp    small  2000 iterations, no reordering (IQ_DEPTH 0)  none allowed
 fence_mp    iq1    2000 iterations, no reordering (IQ_DEPTH 1)  none allowed
+fence_mp    sets4k 2000 iterations, 740 FENCEs with a queued,   none allowed
+                   no reordering (IQ_DEPTH 4, 4 MSHRs)
 =========== ====== ============================================ =================
 
 The parameter tests of section 8 passed on one, small, large, sets64 and
@@ -1309,6 +1442,12 @@ two    maint_cross  3 to 5                           3      0
 large  ram_tiles    1                                1      0
 ====== ============ ================================ ====== ======
 
+The entries added to the regression lists later were run on their own on
+the RTL of commit 23b172d with the testbench builds of ``make test``:
+rand_2c seeds 101 to 105 at 3,000 operations on two and on iq1 (10 runs,
+all passed) and ram_tiles on sets4k (passed, 16,384 lines written and read
+back). ram_tiles on large passed again on that RTL.
+
 11.5 Mutants
 ------------
 
@@ -1344,23 +1483,63 @@ target. Row 80 sends CompAck before the merged requests of a miss are
 performed, row 81 parks every request to a line without an MSHR while any
 MSHR is open, and row 82 keeps MSHR entries valid through reset.
 
+Rows 90 to 94 break logic that the maintenance and LR tests target and
+that no earlier row reached. Row 90 sends the Writeback data of a CLEAN or
+INVAL in state I when a SnpShared has left the line in O, so the home drops
+the dirty data. Row 91 lets a request pass an open CLEAN MSHR of its line,
+and row 92 is the same change run against maint_pinned. Row 93 ends the
+CompAck hold of an LR in the MSHR at once, and row 94 ends it only when the
+reservation is used or cleared. In rows 90, 91 and 94 a bound checker
+stops the run before the test's own check (``jl2_top_chk`` on Writeback
+data in state I from a dirty line and on a missing CompAck, and
+``jl2_mshr_chk`` on two MSHRs of one line). Run again with
+``+verilator+error+limit+1000``, the tests report their own checks:
+maint_cross "memory is not the last write" after every SnpShared crossing
+held at the home, maint_pinned_miss "requests while the CLEAN is open" and
+"request before the Writeback data was done", and lr_hold_expire no
+CompAck of its line within 400 cycles of the fill. Row 93 fails
+lr_hold_expire with the CompAck 9 cycles after the fill, against 64 to 88.
+Row 95 is the change of row 91 run against maint_pinned_install. The same
+checker stops it first, and with the limit raised the test reports a
+request before the Writeback data was done for every LOAD and STORE issued
+from 6 cycles before the WbAck reached the cache to the cycle it did. Row 47 now names
+maint_pinned_install and survives it (see the survivors below).
+Row 100 turns every valid victim entry that a SnpShared hits into O, clean
+ones included (review row R11). It was run on its own with the steps of
+``dv/mutants/run.sh`` and is killed by review_victim_snp_shared, which finds
+the E victim in O after the snoop.
+
 The results below come from the last run of ``make mutants``, except rows
-19, 21, 23, 24, 26 and 80 to 82, which were run afterwards on their own
-with ``dv/mutants/run.sh`` against the tests now in their rows, or proved
+19, 21, 23, 24, 26, 29, 31 and 80 to 82, which were run afterwards on their
+own with ``dv/mutants/run.sh`` against the tests now in their rows, or proved
 by ``make eqy``, and rows 10, 15, 25, 41, 44, 47, 60 and 61, which
 were run one or two at a time with ``dv/mutants/run.sh`` against the
 maintenance tests of this revision. Rows 10, 15, 25 and 41 were run on the
 design with the error answers of parked requests, against err_mshr_targets,
-which now names them.
+which now names them. Rows 47 and 90 to 95 were run one at a time with
+``dv/mutants/run.sh``, rows 47 and 90 to 94 on the RTL of commit 23b172d
+and row 95 on the RTL of commit 58e2d10.
 
 ========== ===== ===================================================================
 Result     Rows  Row numbers
 ========== ===== ===================================================================
-Killed     45    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82
+Killed     53    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 29, 30, 31, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82, 90, 91, 93, 94, 95, 100
 Equivalent 2     24, 26
-Survived   6     19, 21, 23, 29, 31, 47
+Survived   5     19, 21, 23, 47, 92
 Gone       4     3, 14, 39, 40
 ========== ===== ===================================================================
+
+Rows 29 and 31 target the invalidation queue and were run on build two,
+seed 1, against tests that need an entry to stay queued, each on a copy
+with the row applied. Row 29 makes the queue age downward, so every entry
+is promoted above core requests almost at once. It is killed by
+fence_mp_nofence, which saw no reordering in 2000 iterations (0 loads of a
+with a queued, against 413 reorderings and 491 such loads on the unchanged
+design), and also by rand_2c ``+IQ_LOAD``, whose queues peaked at 7 of 8
+with 0 stale reads (8 of 8 and 230 stale reads unchanged). Row 31, a FENCE
+that does not wait for its marked entries, survives fence_mp and is killed
+by fence_snoop, where 36 of 300 FENCEs accepted with a queued answered
+before the line-loss notice of a (section 8.1).
 
 The rows proved equivalent by ``make eqy`` are listed below. Each keeps the
 test it was last run against, which it survives.
@@ -1398,21 +1577,85 @@ Row    Reason it survives
        ``lookup_clean`` output, which is read together with an MSHR line
        match. Whether every MSHR that can match has been allocated since
        reset is a property of the whole design, which eqy does not prove.
-29     The invalidation queue ages downward, so entries are promoted almost
-       at once. Only the time an entry stays queued changes, and rand_2c on
-       tiny does not measure it. fence_mp_nofence, which needs an entry to
-       stay queued, has not been run against this row.
-31     A FENCE that does not wait for its marked entries. The marked entries
-       are applied in the idle slots while the FENCE waits for the earlier
-       hits to respond, even with seven entries queued (section 8.1), so
-       the wait is not seen at the ports.
-47     A request that meets a line pinned by an earlier CLEAN.
-       maint_pinned_miss sends a LOAD or STORE after a SnpInv or SnpShared
-       has crossed the CLEAN, so the tags no longer hold the line in M and
-       only the open CLEAN MSHR can hold the request back. With the row
-       applied the run is the same to the cycle. eqy proved
-       ``jl2_req_decide`` with the row equal to the unchanged module at its
-       own ports (606 of 606 partitions) before the error-answer change of
-       the same module. The proof has not been repeated on the current
-       module or by ``make eqy``.
+47     A request that meets a line pinned by an earlier CLEAN. The row
+       survives maint_pinned_miss and maint_pinned_install, which sweeps
+       the request across the install of the CLEAN. With the row applied
+       a LOAD or STORE that hits the line and reaches the pipeline in the
+       one cycle in which the CLEAN's install is written is answered at
+       once, instead of after the Writeback data has left. The interface
+       specification allows both, because the pin lasts from the Writeback
+       until the WbAck (section 6.3) and only a miss must wait for the
+       victim entry, so no test of the specification can catch the row. A
+       test of the pipeline timing of the architecture specification
+       could. The eqy result recorded earlier for this row is withdrawn,
+       because inputs are known for which the module outputs differ.
+92     The change of row 91 run against maint_pinned. There the line is
+       still M and pinned in the tags when the second op arrives, and the
+       pin holds the op, so the run does not change. The same change is
+       killed by maint_pinned_miss (row 91) and maint_pinned_install
+       (row 95).
 ====== ======================================================================
+
+11.6 Gate-level tests
+---------------------
+
+The reset and read tests of ``make gls`` are described in section 6 of the
+synthesis and layout document, with their results on the layout netlist of
+commit fbc8660. The read test passes there. The reset test fails, because
+four error registers read X after reset in the simulation of that netlist.
+
+Both tests were run on broken copies of the layout netlists of ``make
+synth`` on the RTL of commits 2ad5991 and fbc8660, by ``make gls`` with
+``GLS_NETLIST`` pointing at the copy (for 2ad5991 with the same Icarus
+command lines). Each copy has one fault edited into the netlist text.
+Either a flop output is cut from the flop and tied to a constant, or the D
+input of a flop is fed from its own output while ``rst_n`` is low, which
+removes its reset and keeps its power-up X. The copies were made under
+``build/`` and are not part of the repository. The earlier tests drove one
+line in a set with index bit 0 set and sampled the idle outputs 0.5 ns
+after the rising edge. They passed on each of the three copies they were
+run on (netlist of 2ad5991), so both tests were extended to the versions
+now in ``dv/gls`` until every copy failed. The runs are listed below. The
+current tests printed the same messages on both netlists, apart from the
+cycle noted and the four error registers that read X in every reset test
+on fbc8660.
+
+================================ ====== ======== =====================================
+Broken copy                      Test   Earlier  Current test
+                                        test
+================================ ====== ======== =====================================
+``s_core_rsp_data[17]`` tied to  read   not run  FAIL, errors 14. First message
+0 (``u_core_if.port_entry_reg``                  "cycle 150: response id 0 status 0
+bit 17)                                          beat 0 last 0" with the data beside
+                                                 the expected data. The 14 beats of
+                                                 32 with bit 17 set were wrong
+Bank parity select of the read   read   PASS     FAIL, errors 8. First message
+data tied to 1                                   "cycle 338: response id 20 status 0
+(``u_data_ctrl.rd_parity_reg``)                  beat 0 last 0". The eight read-hit
+                                                 beats of the four lines in the set
+                                                 with index bit 0 clear were wrong.
+                                                 The miss responses were right,
+                                                 because they carry the grant data
+Response valid of the core port  reset  PASS     FAIL. "cycle 0: unknown control
+without reset                                    0x0000000100" (``s_core_rsp_valid``
+(``u_core_if.port_valid_reg``)                   in the half cycle after reset), and
+                                                 STATUS read ``00Xx000X`` before and
+                                                 after the first access
+Request-link credit counter      reset  PASS     FAIL. "cycle 2034: unknown control
+without reset                                    100x00000100" on 2ad5991 and "cycle
+(``u_fabric_if.req_crd_reg``,                    2041" on fbc8660 (``m_req_valid``
+4 flops)                                         once a credit arrived), then
+                                                 "request valid x op x", no
+                                                 ReadShared, core response or
+                                                 CompAck, and 1228 cycles with an
+                                                 unknown control
+================================ ====== ======== =====================================
+
+The earlier tests could not fail on the last two copies, because an idle
+credit counter is never seen at the ports and the response valid is
+reloaded at the first clock edge after reset. The parity select survived
+the earlier read test because its one line read the bank it was stuck at.
+On the unbroken netlist of commit 2ad5991 both current tests passed: the
+reset test with ``s_core_req_ready`` high 129 cycles after reset, 18
+register reads right and the first access complete, and the read test with
+8 ReadShared, 8 CompAck and 32 beats compared.
