@@ -1042,8 +1042,8 @@ dropped when its line is granted again, so an apply never finds E, O or M.
 ==========
 
 The make targets are listed below. The CI script (``.ci/run``) runs ``make
-lint``, ``make test`` and ``make elab`` from a clean clone, and the Murphi
-models run outside CI.
+lint``, ``make test``, ``make elab`` and ``make mutants`` from a clean clone
+and prints the time each one took. The Murphi models run outside CI.
 
 ================== ============================================================
 Target             Runs
@@ -1057,6 +1057,9 @@ Target             Runs
                    ``dv/tests/known_failures.txt``
 ``make elab``      Yosys reads the default and formal builds and fails on any
                    latch, combinational loop, undriven or multiply driven net
+``make mutants``   Applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+                   the tree and runs its test (section 11.5). Fails when a row
+                   differs from its recorded result
 ``make model``     The four Murphi runs of section 5 with rumur, outside CI
 ``make formal``    The SymbiYosys jobs of section 6 one after another, outside
                    CI, then one result line per property. Fails unless every
@@ -1099,6 +1102,97 @@ rand_2c tiny    seeds 1 and 2    seeds 101 to 120
 A failing regression seed is listed in ``dv/tests/known_failures.txt`` as
 ``<build>/<test>/<seed>`` until its cause is fixed, so that one seed does
 not hide failures of the other seeds of the same test.
+
+10.1 Build and run time
+-----------------------
+
+Verilator writes each testbench configuration as one C++ file per split of
+the model (``--output-groups 0``), and the files are compiled by a sub-make
+that shares the jobserver of ``make -j``. ``make test`` therefore runs at
+most NPROC compile jobs over all nine builds, and the builds that finish
+last get the processors the others have left idle. A configuration built on
+its own compiles with BUILD_JOBS jobs, NPROC by default.
+
+The compiler runs through ccache when it is installed, and ``.ci/run``
+installs the Debian package when it is missing. The cache is kept in
+``build/ccache`` (CCACHE_DIR) and hashes paths below the tree relative to
+the tree (CCACHE_BASEDIR, no hash of the working folder), so a copy of the
+tree in another folder finds the objects of the original. The Verilator
+run-time objects and the reference model are the same in every
+configuration and are compiled once. A clean clone starts with an empty
+cache, so the cache saves little in ``make test`` and most in ``make
+mutants``.
+
+A mutant changes one line of one module, and the C++ of its copy keeps the
+file names of the unmutated build. Only the files that hold the changed
+logic differ, as long as the class headers stay the same, because every
+file includes them through the precompiled header. Verilator's DFG
+optimizer numbers its temporaries across the whole model, so with DFG on,
+13 of the first 38 rows of the mutant table changed a header and had to be
+compiled in full. The testbench is built with ``-fno-dfg``, and 2 of the
+first 30 rows then change a header, because the mutant removes or adds a
+variable of the model. The other 28 rows change 1 to 5 of the 68 to 116
+C++ files. DFG off costs about a tenth of the simulation speed (five tests
+of build one, three times each, 7.1 s of processor time against 6.3 s).
+
+``make mutants`` first builds the unmutated configurations of its rows,
+which costs nothing after ``make test`` and fills the cache otherwise. For
+each row's test on seed 1 it takes the processor time, the cycles run and
+the cycle watchdog of the unmutated build from the run of ``make test``, or
+runs the test when ``make test`` did not. Every test prints its cycle count
+and watchdog limit at its end. A mutant run is limited to three times the
+processor time that the unmutated build takes to simulate up to the
+watchdog, and to at least 60 s. A run that stays within its watchdog stays
+within this limit on a machine of any load, so the limit stops only a run
+that no longer advances the simulation. The wall clock stops a run at ten
+times its processor-time limit. A run stopped by either limit fails the
+target, as does a row whose test fails on the unmutated build. The rows run
+longest test first, MUTANT_JOBS (NPROC) at a time, each build on one job.
+
+The figures below were measured on the 8-core machine while other builds
+and a synthesis run shared it, at a load average of 10 to 17. Wall times
+are therefore long against processor times. "Before" is the flow of commit
+23b172d (DFG on, C++ grouped into one file per optimization level, mutant
+copies compiled at -O0), "after" the flow of this revision. Each figure
+gives wall time, then processor time where it was measured.
+
+============================== ============================================ ============== ==============
+Measurement                    Measured with                                Before         After
+============================== ============================================ ============== ==============
+Build one, empty cache         ``make NPROC=2 build/tb/one/Vjl2_tb_top``    277 s, 286 s   246 s, 315 s
+Mutant row 4 build (one)       ``dv/mutants/run.sh 4``, cache from one      290 s, 157 s   44 s
+Mutant rows 37 and 42 builds   ``dv/mutants/run.sh 4 37 42``                full builds    99 s, 98 s
+Whole run of rows 4, 37, 42    ``dv/mutants/run.sh 4 37 42``, two jobs      not measured   176 s, 147 s
+Cache hits of that run         ``ccache -s``                                none           291 of 300
+fence_mp on two, seed 1        reference run of ``dv/mutants/run.sh 31``    not measured   44 s, 28 s
+``make lint``                  ``make lint``                                not measured   44 s, 35 s
+``make elab``                  ``make elab``                                not measured   28 s, 24 s
+157 tests of one, two, small,  ``dv/tb/run_tests.sh`` with TEST_JOBS=2      not measured   158 s, 208 s
+tiny
+============================== ============================================ ============== ==============
+
+The run of rows 4, 37 and 42 includes the rebuild of build one after a
+change of the tests, all from the cache. With DFG on, the same row 4 built
+in 50 s (46 s of processor time, 66 of 70 compiles from the cache), of
+which Verilator itself took 22 s. Verilator's own run takes 16 to 21 s of
+processor time for build one and about 50 s for four and sets64, so it is
+the larger part of a mutant build with a warm cache.
+
+The whole ``.ci/run`` was not run for these figures, and the figures
+below are estimated for an idle 8-core machine. The nine builds of ``make
+test`` hold about 400 MB of C++, which is about 4,100 s of processor time at
+the rate of build one, or about 9 minutes on 8 jobs. Before, each build
+compiled one large file per optimization level, so the largest build
+(sets64, 68 MB) bounded the phase at about 10 minutes. The 201 test runs
+take an estimated 600 s of processor time (208 s for the 157 runs
+measured), about 1.5 minutes. ``make lint`` and ``make elab`` take about 1
+minute together. With a warm cache a mutant row takes about 45 s of
+processor time on build one and up to about 120 s on sets64, against 157 s
+on build one for a full build at -O0 before. The 53 rows then take about 8
+minutes against about 21 minutes. The whole ``.ci/run`` is estimated at
+about 20 minutes, against 35 to 50 minutes for earlier runs of the previous
+flow. Lint, test and elab stay at about 11 minutes, above the aim of ten
+minutes.
 
 11 Results
 ==========
@@ -1319,10 +1413,11 @@ catch it and the recorded result. Rows 1 to 30 were drawn once by
 up were placed by hand, each to show that a named test catches a fault in
 the logic it targets. ``make mutants`` runs in CI. It applies every row to a
 copy of the tree under ``build/mutants``, builds the configuration of the
-row's test with the C++ unoptimized, and runs the test on seed 1. A failing
-test, assertion or cycle watchdog is a kill. The target fails when a row
-differs from its recorded result, cannot be applied, does not build or hits
-the wall-clock limit. Rows 3 and 14 lost their lines when the victim-buffer
+row's test with the flags of ``make test`` through the compiler cache
+(section 10.1), and runs the test on seed 1. A failing test, assertion or
+cycle watchdog is a kill. The target fails when a row differs from its
+recorded result, cannot be applied, does not build or hits its time limit,
+and when the row's test fails on the unmutated build. Rows 3 and 14 lost their lines when the victim-buffer
 pick moved into ``jl2_rr_pick`` and the P2 victim validity moved to the
 PLRU, so they keep the result "gone" and are not run. Rows 60 and 61 were
 added for err_upg_lost and lr_hold_merged.
