@@ -1257,10 +1257,10 @@ file names of the unmutated build. Only the files that hold the changed
 logic differ, as long as the class headers stay the same, because every
 file includes them through the precompiled header. Verilator's DFG
 optimizer numbers its temporaries across the whole model, so with DFG on,
-13 of the first 38 rows of the mutant table changed a header and had to be
+15 of the first 38 rows of the mutant table changed a header and had to be
 compiled in full. The testbench is built with ``-fno-dfg``, and 2 of the
-first 30 rows then change a header, because the mutant removes or adds a
-variable of the model. The other 28 rows change 1 to 5 of the 68 to 116
+first 31 rows then change a header, because the mutant removes or adds a
+variable of the model. The other 29 rows change 1 to 8 of the 68 to 116
 C++ files. DFG off costs about a tenth of the simulation speed (five tests
 of build one, three times each, 7.1 s of processor time against 6.3 s).
 
