@@ -1290,7 +1290,7 @@ Measurement                    Measured with                                Befo
 ============================== ============================================ ============== ==============
 Build one, empty cache         ``make NPROC=2 build/tb/one/Vjl2_tb_top``    277 s, 286 s   246 s, 315 s
 Mutant row 4 build (one)       ``dv/mutants/run.sh 4``, cache from one      290 s, 157 s   44 s
-Mutant rows 37 and 42 builds   ``dv/mutants/run.sh 4 37 42``                full builds    99 s, 98 s
+Mutant rows 37 and 42 builds   ``dv/mutants/run.sh 4 37 42``                not measured   99 s, 98 s
 Whole run of rows 4, 37, 42    ``dv/mutants/run.sh 4 37 42``, two jobs      not measured   176 s, 147 s
 Cache hits of that run         ``ccache -s``                                none           291 of 300
 fence_mp on two, seed 1        reference run of ``dv/mutants/run.sh 31``    not measured   44 s, 28 s
@@ -1301,7 +1301,8 @@ tiny
 ============================== ============================================ ============== ==============
 
 The run of rows 4, 37 and 42 includes the rebuild of build one after a
-change of the tests, all from the cache. With DFG on, the same row 4 built
+change of the tests, all from the cache. The 157 test runs used build one
+without DFG and the builds two, small and tiny with DFG on. With DFG on, the same row 4 built
 in 50 s (46 s of processor time, 66 of 70 compiles from the cache), of
 which Verilator itself took 22 s. Verilator's own run takes 16 to 21 s of
 processor time for build one and about 50 s for four and sets64, so it is
@@ -1317,9 +1318,10 @@ take an estimated 600 s of processor time (208 s for the 157 runs
 measured), about 1.5 minutes. ``make lint`` and ``make elab`` take about 1
 minute together. With a warm cache a mutant row takes about 45 s of
 processor time on build one and up to about 120 s on sets64, against 157 s
-on build one for a full build at -O0 before. The 53 rows then take about 8
-minutes against about 21 minutes. The whole ``.ci/run`` is estimated at
-about 20 minutes, against 35 to 50 minutes for earlier runs of the previous
+on build one for a full build at -O0 before. With a few rows that change a
+header and are compiled in full, the 58 rows of the table take about 10
+minutes against about 23 minutes. The whole ``.ci/run`` is estimated at
+about 22 minutes, against 35 to 50 minutes for earlier runs of the previous
 flow. Lint, test and elab stay at about 11 minutes, above the aim of ten
 minutes.
 

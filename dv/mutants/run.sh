@@ -177,7 +177,7 @@ for id in "${ids[@]}"; do
   echo "$cpu $id $config $test $limit $((limit * wall_factor))" >> "$out/jobs"
 done
 sort -k1,1nr "$out/jobs" | cut -d' ' -f2- |
-  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one "$table" "$out"
+  xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one "$table" "$out"
 
 # ============================================================================
 # Summary against the recorded results
