@@ -63,6 +63,7 @@ fi
 # of one cycle and the cycle watchdog of the test. A run of make test newer
 # than the build is taken as it is.
 ref=$out/ref
+rm -rf "$ref"
 mkdir -p "$ref"
 : > "$ref/missing.list"
 for pair in $(for id in "${ids[@]}"; do echo "${config_of[$id]}/${test_of[$id]}"; done | sort -u); do
