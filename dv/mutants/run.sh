@@ -211,7 +211,7 @@ for id in "${ids[@]}"; do
       ;;
     *)
       bad=$((bad + 1))
-      echo "mutant $id: $seen ($where, $test), not run"
+      echo "mutant $id: $seen ($where, $test), no result"
       ;;
   esac
 done
