@@ -1294,6 +1294,8 @@ Mutant rows 37 and 42 builds   ``dv/mutants/run.sh 4 37 42``                not 
 Whole run of rows 4, 37, 42    ``dv/mutants/run.sh 4 37 42``, two jobs      not measured   176 s, 147 s
 Cache hits of that run         ``ccache -s``                                none           291 of 300
 fence_mp on two, seed 1        reference run of ``dv/mutants/run.sh 31``    not measured   44 s, 28 s
+Mutant row 29 build (two)      ``dv/mutants/run.sh 4 29``                   not measured   90 s
+Mutant row 29 run              ``dv/mutants/run.sh 4 29``, limit 507 s      not measured   36 s, 34 s
 ``make lint``                  ``make lint``                                not measured   44 s, 35 s
 ``make elab``                  ``make elab``                                not measured   28 s, 24 s
 157 tests of one, two, small,  ``dv/tb/run_tests.sh`` with TEST_JOBS=2      not measured   158 s, 208 s
@@ -1301,7 +1303,11 @@ tiny
 ============================== ============================================ ============== ==============
 
 The run of rows 4, 37 and 42 includes the rebuild of build one after a
-change of the tests, all from the cache. The 157 test runs used build one
+change of the tests, all from the cache. Row 29 (fence_mp_nofence on two)
+ran 234,000 of its 1,200,000 watchdog cycles and was killed by one failed
+check. With MUTANT_CPU_MARGIN=0 and MUTANT_CPU_MIN=2, ``dv/mutants/run.sh
+29`` stopped the same run at 3 s of processor time, reported the row as
+cpu-limit and failed. The 157 test runs used build one
 without DFG and the builds two, small and tiny with DFG on. With DFG on, the same row 4 built
 in 50 s (46 s of processor time, 66 of 70 compiles from the cache), of
 which Verilator itself took 22 s. Verilator's own run takes 16 to 21 s of
