@@ -1279,7 +1279,7 @@ target, as does a row whose test fails on the unmutated build. The rows run
 longest test first, MUTANT_JOBS (NPROC) at a time, each build on one job.
 
 The figures below were measured on the 8-core machine while other builds
-and a synthesis run shared it, at a load average of 10 to 17. Wall times
+and a synthesis run shared it, at a load average of 5 to 20. Wall times
 are therefore long against processor times. "Before" is the flow of commit
 23b172d (DFG on, C++ grouped into one file per optimization level, mutant
 copies compiled at -O0), "after" the flow of this revision. Each figure
@@ -1289,6 +1289,7 @@ gives wall time, then processor time where it was measured.
 Measurement                    Measured with                                Before         After
 ============================== ============================================ ============== ==============
 Build one, empty cache         ``make NPROC=2 build/tb/one/Vjl2_tb_top``    277 s, 286 s   246 s, 315 s
+Build sets64, empty cache      ``make build/tb/sets64/Vjl2_tb_top``         749 s, 842 s   not measured
 Mutant row 4 build (one)       ``dv/mutants/run.sh 4``, cache from one      290 s, 157 s   44 s
 Mutant rows 37 and 42 builds   ``dv/mutants/run.sh 4 37 42``                not measured   99 s, 98 s
 Whole run of rows 4, 37, 42    ``dv/mutants/run.sh 4 37 42``, two jobs      not measured   176 s, 147 s
@@ -1319,7 +1320,8 @@ below are estimated for an idle 8-core machine. The nine builds of ``make
 test`` hold about 400 MB of C++, which is about 4,100 s of processor time at
 the rate of build one, or about 9 minutes on 8 jobs. Before, each build
 compiled one large file per optimization level, so the largest build
-(sets64, 68 MB) bounded the phase at about 10 minutes. The 201 test runs
+(sets64, 68 MB, 749 s on a loaded machine) bounded the phase at about 10
+minutes. The 201 test runs
 take an estimated 600 s of processor time (208 s for the 157 runs
 measured), about 1.5 minutes. ``make lint`` and ``make elab`` take about 1
 minute together. With a warm cache a mutant row takes about 45 s of
