@@ -1439,7 +1439,13 @@ held at the home, maint_pinned_miss "requests while the CLEAN is open" and
 "request before the Writeback data was done", and lr_hold_expire no
 CompAck of its line within 400 cycles of the fill. Row 93 fails
 lr_hold_expire with the CompAck 9 cycles after the fill, against 64 to 88.
-Row 95 is the change of row 91 run against maint_pinned_install. The same
+Row 97 lets a request of a line pass the pin of an earlier CLEAN whose
+data waits for a credit. ``jl2_top_chk`` stops it on a second request of
+the line, and with the limit raised maint_pinned reports "2 requests while
+the CLEAN data is pinned" and "request before the pinned data left" in its
+round of a CLEAN after a store. Row 96 lets every install, not only an aged one, win P0 over a waiting
+snoop op. It survives snoop_bound on large (see the survivors below). Row
+95 is the change of row 91 run against maint_pinned_install. The same
 checker stops it first, and with the limit raised the test reports a
 request before the Writeback data was done for every LOAD and STORE issued
 from 6 cycles before the WbAck reached the cache to the cycle it did. Row 47 now names
@@ -1452,16 +1458,16 @@ by ``make eqy``, and rows 10, 15, 25, 41, 44, 47, 60 and 61, which
 were run one or two at a time with ``dv/mutants/run.sh`` against the
 maintenance tests of this revision. Rows 10, 15, 25 and 41 were run on the
 design with the error answers of parked requests, against err_mshr_targets,
-which now names them. Rows 47 and 90 to 95 were run one at a time with
+which now names them. Rows 47 and 90 to 97 were run one at a time with
 ``dv/mutants/run.sh``, rows 47 and 90 to 94 on the RTL of commit 23b172d
-and row 95 on the RTL of commit 58e2d10.
+and rows 95 to 97 on the RTL of commit 58e2d10.
 
 ========== ===== ===================================================================
 Result     Rows  Row numbers
 ========== ===== ===================================================================
-Killed     50    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82, 90, 91, 93, 94, 95
+Killed     51    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82, 90, 91, 93, 94, 95, 97
 Equivalent 2     24, 26
-Survived   7     19, 21, 23, 29, 31, 47, 92
+Survived   8     19, 21, 23, 29, 31, 47, 92, 96
 Gone       4     3, 14, 39, 40
 ========== ===== ===================================================================
 
@@ -1525,5 +1531,13 @@ Row    Reason it survives
        still M and pinned in the tags when the second op arrives, and the
        pin holds the op, so the run does not change. The same change is
        killed by maint_pinned_miss (row 91) and maint_pinned_install
-       (row 95).
+       (row 95), and row 97, which breaks the pin itself, is killed by
+       maint_pinned.
+96     Every install wins P0 over a waiting snoop op. On large the largest
+       service time of snoop_bound rises from 9 to 14 cycles and that of
+       install_age is 10 cycles, both within the bound of 20. Grant data
+       arrives at one beat per cycle, so installs reach P0 at most every
+       other cycle and a snoop op waits behind a short run of them. A
+       stimulus that keeps a snoop op behind enough installs to pass 20
+       cycles is not known.
 ====== ======================================================================
