@@ -1536,8 +1536,8 @@ Row    Reason it survives
 96     Every install wins P0 over a waiting snoop op. On large the largest
        service time of snoop_bound rises from 9 to 14 cycles and that of
        install_age is 10 cycles, both within the bound of 20. Grant data
-       arrives at one beat per cycle, so installs reach P0 at most every
-       other cycle and a snoop op waits behind a short run of them. A
-       stimulus that keeps a snoop op behind enough installs to pass 20
-       cycles is not known.
+       arrives at one beat per cycle and two beats per line, so fills
+       reach the cache at most one line every other cycle, and a snoop op
+       waits behind a short run of installs. A stimulus that keeps a snoop
+       op behind enough installs to pass 20 cycles is not known.
 ====== ======================================================================
