@@ -1423,33 +1423,32 @@ target. Row 80 sends CompAck before the merged requests of a miss are
 performed, row 81 parks every request to a line without an MSHR while any
 MSHR is open, and row 82 keeps MSHR entries valid through reset.
 
-Rows 90 to 94 break logic that the maintenance and LR tests target and
-that no earlier row reached. Row 90 sends the Writeback data of a CLEAN or
-INVAL in state I when a SnpShared has left the line in O, so the home drops
-the dirty data. Row 91 lets a request pass an open CLEAN MSHR of its line,
-and row 92 is the same change run against maint_pinned. Row 93 ends the
-CompAck hold of an LR in the MSHR at once, and row 94 ends it only when the
-reservation is used or cleared. In rows 90, 91 and 94 a bound checker
-stops the run before the test's own check (``jl2_top_chk`` on Writeback
-data in state I from a dirty line and on a missing CompAck, and
+Rows 90 to 97 break logic that the maintenance, LR and snoop tests target
+and that no earlier row reached. Row 90 sends the Writeback data of a CLEAN
+or INVAL in state I when a SnpShared has left the line in O, so the home
+drops the dirty data. Row 91 lets a request pass an open CLEAN MSHR of its
+line. Row 92 is the same change run against maint_pinned, and row 95 the
+same change run against maint_pinned_install. Row 93 ends the CompAck hold
+of an LR in the MSHR at once, and row 94 ends it only when the reservation
+is used or cleared. Row 96 lets every install, not only an aged one, win P0
+over a waiting snoop op. Row 97 lets a request pass the pin of an earlier
+CLEAN whose data waits for a credit. Row 47 now names maint_pinned_install.
+
+In rows 90, 91, 94, 95 and 97 a bound checker stops the run before the
+test's own check (``jl2_top_chk`` on Writeback data in state I from a dirty
+line, on a missing CompAck and on a second request of a line, and
 ``jl2_mshr_chk`` on two MSHRs of one line). Run again with
-``+verilator+error+limit+1000``, the tests report their own checks:
-maint_cross "memory is not the last write" after every SnpShared crossing
-held at the home, maint_pinned_miss "requests while the CLEAN is open" and
-"request before the Writeback data was done", and lr_hold_expire no
-CompAck of its line within 400 cycles of the fill. Row 93 fails
-lr_hold_expire with the CompAck 9 cycles after the fill, against 64 to 88.
-Row 97 lets a request of a line pass the pin of an earlier CLEAN whose
-data waits for a credit. ``jl2_top_chk`` stops it on a second request of
-the line, and with the limit raised maint_pinned reports "2 requests while
-the CLEAN data is pinned" and "request before the pinned data left" in its
-round of a CLEAN after a store. Row 96 lets every install, not only an aged one, win P0 over a waiting
-snoop op. It survives snoop_bound on large (see the survivors below). Row
-95 is the change of row 91 run against maint_pinned_install. The same
-checker stops it first, and with the limit raised the test reports a
-request before the Writeback data was done for every LOAD and STORE issued
-from 6 cycles before the WbAck reached the cache to the cycle it did. Row 47 now names
-maint_pinned_install and survives it (see the survivors below).
+``+verilator+error+limit+1000``, the tests report their own checks.
+maint_cross reports "memory is not the last write" after every SnpShared
+crossing held at the home. maint_pinned_miss reports "requests while the
+CLEAN is open" and "request before the Writeback data was done", and
+maint_pinned_install reports the latter for every LOAD and STORE issued
+from 6 cycles before the WbAck reached the cache to the cycle it did.
+lr_hold_expire sees no CompAck of its line within 400 cycles of the fill,
+and maint_pinned reports "2 requests while the CLEAN data is pinned" in its
+round of a CLEAN after a store. Row 93 fails lr_hold_expire with the
+CompAck 9 cycles after the fill, against 64 to 88. Rows 47, 92 and 96
+survive (see the survivors below).
 
 The results below come from the last run of ``make mutants``, except rows
 19, 21, 23, 24, 26 and 80 to 82, which were run afterwards on their own
