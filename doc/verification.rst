@@ -1309,8 +1309,9 @@ cg_inv_queue full x marked            A full queue with a marked entry needs the
 --------------------
 
 The snoop bound and the message-passing test were also run at the ends of
-MSHRS and IQ_DEPTH, seed 1, with the figures below. The rows for large and
-sets4k were run on the RTL of commit 23b172d, the others on earlier RTL.
+MSHRS and IQ_DEPTH, seed 1, with the figures below. The rows for large
+were run on the RTL of commit 58e2d10, the row for sets4k on that of
+commit 23b172d, and the others on earlier RTL.
 
 =========== ====== ============================================ =================
 Test        Build  Figure                                       Target
@@ -1319,7 +1320,7 @@ snoop_bound small  8 cycles at most over 96 snoops, 4 of 4      20 at most
                    MSHRs busy
 snoop_bound large  9 cycles at most over 96 snoops, 32 of 32    20 at most
                    MSHRs busy
-fence_mp    large  2000 iterations, 730 FENCEs with a queued,   none allowed
+fence_mp    large  2000 iterations, 723 FENCEs with a queued,   none allowed
                    no reordering (32 MSHRs)
 fence_mp    small  2000 iterations, no reordering (IQ_DEPTH 0)  none allowed
 fence_mp    iq1    2000 iterations, no reordering (IQ_DEPTH 1)  none allowed
