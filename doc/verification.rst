@@ -638,6 +638,9 @@ fence_mp                Message passing across two caches with the   two (1)
                         reordering allowed (section 8.1)
 fence_mp_nofence        The same pattern without FENCEs, reordering  two (1)
                         required (section 8.1)
+fence_snoop             A FENCE whose marked entry is held by a      two (1)
+                        stream of snoop ops answers only after its
+                        line-loss notice (section 8.1)
 sys_upgrade_race        Two S holders store at once, the loser's     two (1)
                         Upgrade answered with data
 sys_snoop_victim        A snoop hits an M line in the victim buffer  two (1)
@@ -679,6 +682,25 @@ model_iq_victim_race        A SnpInv swept across the cycle its S    tiny (1 2 3
                             line moves to the victim buffer
 model_store_between_loads   LOAD, STORE, LOAD to one line under an S tiny (1 2 3),
                             grant, CompAck before the Upgrade        two (1 2)
+=========================== ======================================== ==================
+
+The two tests below cover review rows R11 and M3. They are listed in
+``dv/tests/review.list``. In review_victim_snp_shared the home holds back
+the request credits of cache 0 (``cfg.req_crd_hold``) and the cache spends
+the ones it has on misses to empty sets, so the EvictClean of the clean
+victim waits while the snoop finds it. The state of the victim is sampled
+every cycle from the ownership check's state export.
+
+=========================== ======================================== ==================
+Test                        Shows                                    Build (seeds)
+=========================== ======================================== ==================
+review_victim_snp_shared    E and S victims waiting for request      two (1 2, 3
+                            credit answer SnpShared with SnpResp S   +STRESS=1)
+                            and no data, stay clean and leave by
+                            EvictClean
+review_upgrade_owner_evict  PREFETCH_W on an O line beside a sharer  two (1 2, 3
+                            gets UpgradeGrant M, and the eviction    +STRESS=1)
+                            writes the dirty data to home memory
 =========================== ======================================== ==================
 
 The tests below exercise the resources that the parameters size. They are
@@ -967,12 +989,36 @@ queue peak and the queue occupancy at each FENCE acceptance of that cache.
 With ``+FILLS=n`` the writer also stores n lines that the reader holds in
 S together with a, so that up to seven entries are queued with a.
 
+In fence_mp the marked entries are applied in the idle slots of the
+FENCE's own wait for the earlier hits, so a FENCE that does not wait for
+them goes unseen. fence_snoop closes that gap with snoop ops, which outrank
+every apply at P0. The reader (cache 1) holds a in S, a pool of 16 lines in
+E (one per set from set 40) and keeps 8 to 12 load hits outstanding, a
+number drawn per iteration. Once the writer's store of a = *i* has
+responded, the home snoops every pool line of the reader with SnpInv, as
+probes outside the directory protocol. Each E line needs a snoop op, and
+the reader's SNOOP_DEPTH entries give bursts of eight ops in consecutive
+cycles. After 0 to 12 cycles the reader stops its hits and issues a FENCE
+and then a load of a. The entry of a is then a few cycles old and the queue
+is not full, so between the snoop ops and the earlier hits it has no idle
+slot before the FENCE marks and promotes it. The test runs 200 iterations
+(``+ITERS``) with a fast home (two cycles) and quiet links. A FENCE accepted
+with a queued fails the test when it responds before the line-loss notice
+of a (interface specification, section 7.3), and the load of a that
+follows it fails the test when it finds a still queued or returns an older
+a. The test prints the iterations, the FENCEs that found a queued, those
+answered before the notice, the loads of a that found it queued, the stale
+loads, the stale reads counted by the reference model and the queue
+occupancy at each FENCE acceptance.
+
 With ``+IQ_LOAD`` the random tests rand_2c and rand_4c run on a pool of up
 to 16 lines, fewer when the tags cannot hold them beside one hit line per
 cache. Every cache streams loads, two in three to a line of its own in set 0
 and one in three to the pool, so it holds most pool lines in S while its
 pipeline stays busy. One random operation in ten is a burst that stores to
-every pool line at once. Request gaps and core response stalls are off and
+every pool line at once, and about one in twelve is a sweep that loads
+every pool line, so that the cache holds the whole pool in S when the next
+burst of another cache comes. Request gaps and core response stalls are off and
 the home answers after a fixed two cycles, so the SnpInvs of one burst
 reach the other caches within a few cycles. The test prints the peak
 occupancy of each queue, from the same mirror, and the stale reads counted
@@ -1024,14 +1070,25 @@ peak at 7 of 8, so that run fails and is listed as a known failure. The
 loaded-queue mode has not been run on large, sets64, sets4k and tiny.
 
 A FENCE that responds without waiting for its marked entries (mutant 31 of
-``dv/mutants/mutants.tsv``) still survives fence_mp. A FENCE of the reader
-waits for the responses of the ten hits outstanding before it, and the
-marked entries are applied in the idle slots of that wait. With six fill
-lines (``+FILLS=6``, 150 iterations per pair, no response stalls) 36 FENCEs
-of the reader were accepted with seven entries queued, and the mutant still
-survived. With fewer hits outstanding the entries are applied before the
-FENCE is accepted. A test that keeps the pipeline busy with snoop ops
-across the FENCE is needed and not yet written.
+``dv/mutants/mutants.tsv``) survives fence_mp, because the marked entries
+are applied in the idle slots of the FENCE's wait for the ten earlier hits.
+fence_snoop gave the figures below on build two (RTL of commit 23b172d).
+Every FENCE of the reader was accepted with exactly one entry queued, the
+entry of a. With mutant 31 applied to a copy, the load of a after a FENCE
+answered too early still returned the new a, because the apply of a came
+first at P0. Its failures are the notice order and the loads that found a
+queued, not stale data.
+
+====== ==== ========== ============ ============== ============== ======
+Design Seed Iterations FENCEs with  FENCE answered Loads of a     Stale
+                       a queued     before the     with a queued  reads
+                                    notice of a
+====== ==== ========== ============ ============== ============== ======
+RTL    1    200        200          0              0              0
+RTL    2    200        200          0              0              0
+Row 31 1    300        300          36             36             0
+Row 31 2    300        300          33             33             0
+====== ==== ========== ============ ============== ============== ======
 
 9 Cover points
 ==============
@@ -1116,6 +1173,9 @@ Target             Runs
 ``make regress``   Builds the configurations named in ``dv/tests/*_long.list``
                    and runs their seeds, three at a time (REGRESS_JOBS),
                    outside CI. The results go to ``build/regress``
+``make gls``       The reset and read tests of ``dv/gls`` on the layout
+                   netlist of ``make synth`` in Icarus, outside CI
+                   (section 11.6)
 ``make eqy``       Applies each mutant row of ``dv/formal/eqy/rows.list`` to
                    a copy of the RTL and proves its unit equivalent to the
                    unit of the sources with eqy, at the parameters of every
@@ -1451,9 +1511,14 @@ round of a CLEAN after a store. Row 93 fails lr_hold_expire with the
 CompAck 9 cycles after the fill, against 64 to 88. Rows 47, 92 and 96
 survive (see the survivors below).
 
+Row 100 turns every valid victim entry that a SnpShared hits into O, clean
+ones included (review row R11). It was run on its own with the steps of
+``dv/mutants/run.sh`` and is killed by review_victim_snp_shared, which finds
+the E victim in O after the snoop.
+
 The results below come from the last run of ``make mutants``, except rows
-19, 21, 23, 24, 26 and 80 to 82, which were run afterwards on their own
-with ``dv/mutants/run.sh`` against the tests now in their rows, or proved
+19, 21, 23, 24, 26, 29, 31 and 80 to 82, which were run afterwards on their
+own with ``dv/mutants/run.sh`` against the tests now in their rows, or proved
 by ``make eqy``, and rows 10, 15, 25, 41, 44, 47, 60 and 61, which
 were run one or two at a time with ``dv/mutants/run.sh`` against the
 maintenance tests of this revision. Rows 10, 15, 25 and 41 were run on the
@@ -1465,11 +1530,23 @@ and rows 95 to 97 on the RTL of commit 58e2d10.
 ========== ===== ===================================================================
 Result     Rows  Row numbers
 ========== ===== ===================================================================
-Killed     51    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82, 90, 91, 93, 94, 95, 97
+Killed     54    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 29, 30, 31, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82, 90, 91, 93, 94, 95, 97, 100
 Equivalent 2     24, 26
-Survived   8     19, 21, 23, 29, 31, 47, 92, 96
+Survived   6     19, 21, 23, 47, 92, 96
 Gone       4     3, 14, 39, 40
 ========== ===== ===================================================================
+
+Rows 29 and 31 target the invalidation queue and were run on build two,
+seed 1, against tests that need an entry to stay queued, each on a copy
+with the row applied. Row 29 makes the queue age downward, so every entry
+is promoted above core requests almost at once. It is killed by
+fence_mp_nofence, which saw no reordering in 2000 iterations (0 loads of a
+with a queued, against 413 reorderings and 491 such loads on the unchanged
+design), and also by rand_2c ``+IQ_LOAD``, whose queues peaked at 7 of 8
+with 0 stale reads (8 of 8 and 230 stale reads unchanged). Row 31, a FENCE
+that does not wait for its marked entries, survives fence_mp and is killed
+by fence_snoop, where 36 of 300 FENCEs accepted with a queued answered
+before the line-loss notice of a (section 8.1).
 
 The rows proved equivalent by ``make eqy`` are listed below. Each keeps the
 test it was last run against, which it survives.
@@ -1507,14 +1584,6 @@ Row    Reason it survives
        ``lookup_clean`` output, which is read together with an MSHR line
        match. Whether every MSHR that can match has been allocated since
        reset is a property of the whole design, which eqy does not prove.
-29     The invalidation queue ages downward, so entries are promoted almost
-       at once. Only the time an entry stays queued changes, and rand_2c on
-       tiny does not measure it. fence_mp_nofence, which needs an entry to
-       stay queued, has not been run against this row.
-31     A FENCE that does not wait for its marked entries. The marked entries
-       are applied in the idle slots while the FENCE waits for the earlier
-       hits to respond, even with seven entries queued (section 8.1), so
-       the wait is not seen at the ports.
 47     A request that meets a line pinned by an earlier CLEAN. The row
        survives maint_pinned_miss and maint_pinned_install, which sweeps
        the request across the install of the CLEAN. With the row applied
@@ -1541,3 +1610,67 @@ Row    Reason it survives
        waits behind a short run of installs. A stimulus that keeps a snoop
        op behind enough installs to pass 20 cycles is not known.
 ====== ======================================================================
+
+11.6 Gate-level tests
+---------------------
+
+The reset and read tests of ``make gls`` are described in section 6 of the
+synthesis and layout document, with their results on the layout netlist of
+commit fbc8660. The read test passes there. The reset test fails, because
+four error registers read X after reset in the simulation of that netlist.
+
+Both tests were run on broken copies of the layout netlists of ``make
+synth`` on the RTL of commits 2ad5991 and fbc8660, by ``make gls`` with
+``GLS_NETLIST`` pointing at the copy (for 2ad5991 with the same Icarus
+command lines). Each copy has one fault edited into the netlist text.
+Either a flop output is cut from the flop and tied to a constant, or the D
+input of a flop is fed from its own output while ``rst_n`` is low, which
+removes its reset and keeps its power-up X. The copies were made under
+``build/`` and are not part of the repository. The earlier tests drove one
+line in a set with index bit 0 set and sampled the idle outputs 0.5 ns
+after the rising edge. They passed on each of the three copies they were
+run on (netlist of 2ad5991), so both tests were extended to the versions
+now in ``dv/gls`` until every copy failed. The runs are listed below. The
+current tests printed the same messages on both netlists, apart from the
+cycle noted and the four error registers that read X in every reset test
+on fbc8660.
+
+================================ ====== ======== =====================================
+Broken copy                      Test   Earlier  Current test
+                                        test
+================================ ====== ======== =====================================
+``s_core_rsp_data[17]`` tied to  read   not run  FAIL, errors 14. First message
+0 (``u_core_if.port_entry_reg``                  "cycle 150: response id 0 status 0
+bit 17)                                          beat 0 last 0" with the data beside
+                                                 the expected data. The 14 beats of
+                                                 32 with bit 17 set were wrong
+Bank parity select of the read   read   PASS     FAIL, errors 8. First message
+data tied to 1                                   "cycle 338: response id 20 status 0
+(``u_data_ctrl.rd_parity_reg``)                  beat 0 last 0". The eight read-hit
+                                                 beats of the four lines in the set
+                                                 with index bit 0 clear were wrong.
+                                                 The miss responses were right,
+                                                 because they carry the grant data
+Response valid of the core port  reset  PASS     FAIL. "cycle 0: unknown control
+without reset                                    0x0000000100" (``s_core_rsp_valid``
+(``u_core_if.port_valid_reg``)                   in the half cycle after reset), and
+                                                 STATUS read ``00Xx000X`` before and
+                                                 after the first access
+Request-link credit counter      reset  PASS     FAIL. "cycle 2034: unknown control
+without reset                                    100x00000100" on 2ad5991 and "cycle
+(``u_fabric_if.req_crd_reg``,                    2041" on fbc8660 (``m_req_valid``
+4 flops)                                         once a credit arrived), then
+                                                 "request valid x op x", no
+                                                 ReadShared, core response or
+                                                 CompAck, and 1228 cycles with an
+                                                 unknown control
+================================ ====== ======== =====================================
+
+The earlier tests could not fail on the last two copies, because an idle
+credit counter is never seen at the ports and the response valid is
+reloaded at the first clock edge after reset. The parity select survived
+the earlier read test because its one line read the bank it was stuck at.
+On the unbroken netlist of commit 2ad5991 both current tests passed: the
+reset test with ``s_core_req_ready`` high 129 cycles after reset, 18
+register reads right and the first access complete, and the read test with
+8 ReadShared, 8 CompAck and 32 beats compared.

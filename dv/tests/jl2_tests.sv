@@ -370,6 +370,8 @@ module jl2_tests #(
   `include "tests_reset.svh"
   `include "tests_hit.svh"
   `include "tests_pin.svh"
+  `include "tests_review_owner.svh"
+  `include "tests_mshr_wait.svh"
 
   // ==========================================================================
   // Main
@@ -403,6 +405,7 @@ module jl2_tests #(
     wait_quiet();
     test_ending = 1;
     wait_cycles(4);
+    $display("cycles %0d, watchdog %0d", cycle, cfg.timeout_cycles);
     if (tb_errors == 0) $display("PASS %s", test_name);
     else $display("FAIL %s (%0d errors)", test_name, tb_errors);
     $finish;
