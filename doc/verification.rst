@@ -1199,6 +1199,10 @@ List                         Target           Tests
                                               sets64
 ``dv/tests/fence.list``      ``make test``    Message passing and loaded queues
 ``dv/tests/reset.list``      ``make test``    Reset with busy queues, hits beside misses
+``dv/tests/review.list``     ``make test``    Clean victims under SnpShared, an Upgrade from
+                                              O followed by an eviction
+``dv/tests/mshr_wait.list``  ``make test``    Hits while a request waits for a free MSHR, a
+                                              LOAD behind the Upgrade of an LR
 ``dv/tests/rand_long.list``  ``make regress`` Long seeds of the random tests
 ``dv/tests/maint_long.list`` ``make regress`` Long seeds of maint_rand, maint_queued and
                                               maint_cross, ram_tiles on large and sets4k
