@@ -1202,6 +1202,10 @@ List                         Target           Tests
                                               sets64
 ``dv/tests/fence.list``      ``make test``    Message passing and loaded queues
 ``dv/tests/reset.list``      ``make test``    Reset with busy queues, hits beside misses
+``dv/tests/review.list``     ``make test``    Clean victims under SnpShared, an Upgrade from
+                                              O followed by an eviction
+``dv/tests/mshr_wait.list``  ``make test``    Hits while a request waits for a free MSHR, a
+                                              LOAD behind the Upgrade of an LR
 ``dv/tests/rand_long.list``  ``make regress`` Long seeds of the random tests
 ``dv/tests/maint_long.list`` ``make regress`` Long seeds of maint_rand, maint_queued and
                                               maint_cross, ram_tiles on large and sets4k
@@ -1473,8 +1477,9 @@ cg_inv_queue full x marked            A full queue with a marked entry needs the
 --------------------
 
 The snoop bound and the message-passing test were also run at the ends of
-MSHRS and IQ_DEPTH, seed 1, with the figures below. The rows for large and
-sets4k were run on the RTL of commit 23b172d, the others on earlier RTL.
+MSHRS and IQ_DEPTH, seed 1, with the figures below. The rows for large
+were run on the RTL of commit 58e2d10, the row for sets4k on that of
+commit 23b172d, and the others on earlier RTL.
 
 =========== ====== ============================================ =================
 Test        Build  Figure                                       Target
@@ -1483,7 +1488,7 @@ snoop_bound small  8 cycles at most over 96 snoops, 4 of 4      20 at most
                    MSHRs busy
 snoop_bound large  9 cycles at most over 96 snoops, 32 of 32    20 at most
                    MSHRs busy
-fence_mp    large  2000 iterations, 730 FENCEs with a queued,   none allowed
+fence_mp    large  2000 iterations, 723 FENCEs with a queued,   none allowed
                    no reordering (32 MSHRs)
 fence_mp    small  2000 iterations, no reordering (IQ_DEPTH 0)  none allowed
 fence_mp    iq1    2000 iterations, no reordering (IQ_DEPTH 1)  none allowed
@@ -1588,27 +1593,33 @@ target. Row 80 sends CompAck before the merged requests of a miss are
 performed, row 81 parks every request to a line without an MSHR while any
 MSHR is open, and row 82 keeps MSHR entries valid through reset.
 
-Rows 90 to 94 break logic that the maintenance and LR tests target and
-that no earlier row reached. Row 90 sends the Writeback data of a CLEAN or
-INVAL in state I when a SnpShared has left the line in O, so the home drops
-the dirty data. Row 91 lets a request pass an open CLEAN MSHR of its line,
-and row 92 is the same change run against maint_pinned. Row 93 ends the
-CompAck hold of an LR in the MSHR at once, and row 94 ends it only when the
-reservation is used or cleared. In rows 90, 91 and 94 a bound checker
-stops the run before the test's own check (``jl2_top_chk`` on Writeback
-data in state I from a dirty line and on a missing CompAck, and
+Rows 90 to 97 break logic that the maintenance, LR and snoop tests target
+and that no earlier row reached. Row 90 sends the Writeback data of a CLEAN
+or INVAL in state I when a SnpShared has left the line in O, so the home
+drops the dirty data. Row 91 lets a request pass an open CLEAN MSHR of its
+line. Row 92 is the same change run against maint_pinned, and row 95 the
+same change run against maint_pinned_install. Row 93 ends the CompAck hold
+of an LR in the MSHR at once, and row 94 ends it only when the reservation
+is used or cleared. Row 96 lets every install, not only an aged one, win P0
+over a waiting snoop op. Row 97 lets a request pass the pin of an earlier
+CLEAN whose data waits for a credit. Row 47 now names maint_pinned_install.
+
+In rows 90, 91, 94, 95 and 97 a bound checker stops the run before the
+test's own check (``jl2_top_chk`` on Writeback data in state I from a dirty
+line, on a missing CompAck and on a second request of a line, and
 ``jl2_mshr_chk`` on two MSHRs of one line). Run again with
-``+verilator+error+limit+1000``, the tests report their own checks:
-maint_cross "memory is not the last write" after every SnpShared crossing
-held at the home, maint_pinned_miss "requests while the CLEAN is open" and
-"request before the Writeback data was done", and lr_hold_expire no
-CompAck of its line within 400 cycles of the fill. Row 93 fails
-lr_hold_expire with the CompAck 9 cycles after the fill, against 64 to 88.
-Row 95 is the change of row 91 run against maint_pinned_install. The same
-checker stops it first, and with the limit raised the test reports a
-request before the Writeback data was done for every LOAD and STORE issued
-from 6 cycles before the WbAck reached the cache to the cycle it did. Row 47 now names
-maint_pinned_install and survives it (see the survivors below).
+``+verilator+error+limit+1000``, the tests report their own checks.
+maint_cross reports "memory is not the last write" after every SnpShared
+crossing held at the home. maint_pinned_miss reports "requests while the
+CLEAN is open" and "request before the Writeback data was done", and
+maint_pinned_install reports the latter for every LOAD and STORE issued
+from 6 cycles before the WbAck reached the cache to the cycle it did.
+lr_hold_expire sees no CompAck of its line within 400 cycles of the fill,
+and maint_pinned reports "2 requests while the CLEAN data is pinned" in its
+round of a CLEAN after a store. Row 93 fails lr_hold_expire with the
+CompAck 9 cycles after the fill, against 64 to 88. Rows 47, 92 and 96
+survive (see the survivors below).
+
 Row 100 turns every valid victim entry that a SnpShared hits into O, clean
 ones included (review row R11). It was run on its own with the steps of
 ``dv/mutants/run.sh`` and is killed by review_victim_snp_shared, which finds
@@ -1621,16 +1632,16 @@ by ``make eqy``, and rows 10, 15, 25, 41, 44, 47, 60 and 61, which
 were run one or two at a time with ``dv/mutants/run.sh`` against the
 maintenance tests of this revision. Rows 10, 15, 25 and 41 were run on the
 design with the error answers of parked requests, against err_mshr_targets,
-which now names them. Rows 47 and 90 to 95 were run one at a time with
+which now names them. Rows 47 and 90 to 97 were run one at a time with
 ``dv/mutants/run.sh``, rows 47 and 90 to 94 on the RTL of commit 23b172d
-and row 95 on the RTL of commit 58e2d10.
+and rows 95 to 97 on the RTL of commit 58e2d10.
 
 ========== ===== ===================================================================
 Result     Rows  Row numbers
 ========== ===== ===================================================================
-Killed     53    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 29, 30, 31, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82, 90, 91, 93, 94, 95, 100
+Killed     54    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 29, 30, 31, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82, 90, 91, 93, 94, 95, 97, 100
 Equivalent 2     24, 26
-Survived   5     19, 21, 23, 47, 92
+Survived   6     19, 21, 23, 47, 92, 96
 Gone       4     3, 14, 39, 40
 ========== ===== ===================================================================
 
@@ -1698,7 +1709,15 @@ Row    Reason it survives
        still M and pinned in the tags when the second op arrives, and the
        pin holds the op, so the run does not change. The same change is
        killed by maint_pinned_miss (row 91) and maint_pinned_install
-       (row 95).
+       (row 95), and row 97, which breaks the pin itself, is killed by
+       maint_pinned.
+96     Every install wins P0 over a waiting snoop op. On large the largest
+       service time of snoop_bound rises from 9 to 14 cycles and that of
+       install_age is 10 cycles, both within the bound of 20. Grant data
+       arrives at one beat per cycle and two beats per line, so fills
+       reach the cache at most one line every other cycle, and a snoop op
+       waits behind a short run of installs. A stimulus that keeps a snoop
+       op behind enough installs to pass 20 cycles is not known.
 ====== ======================================================================
 
 11.6 Gate-level tests
