@@ -1331,7 +1331,7 @@ measured), about 1.5 minutes. ``make lint`` and ``make elab`` take about 1
 minute together. With a warm cache a mutant row takes about 45 s of
 processor time on build one and up to about 120 s on sets64, against 157 s
 on build one for a full build at -O0 before. With a few rows that change a
-header and are compiled in full, the 58 rows of the table take about 10
+header and are compiled in full, the 60 rows of the table take about 10
 minutes against about 23 minutes. The whole ``.ci/run`` is estimated at
 about 22 minutes, against 35 to 50 minutes for earlier runs of the previous
 flow. Lint, test and elab stay at about 11 minutes, above the aim of ten
