@@ -1142,8 +1142,8 @@ dropped when its line is granted again, so an apply never finds E, O or M.
 ==========
 
 The make targets are listed below. The CI script (``.ci/run``) runs ``make
-lint``, ``make test`` and ``make elab`` from a clean clone, and the Murphi
-models run outside CI.
+lint``, ``make test``, ``make elab`` and ``make mutants`` from a clean clone
+and prints the time each one took. The Murphi models run outside CI.
 
 ================== ============================================================
 Target             Runs
@@ -1157,6 +1157,9 @@ Target             Runs
                    ``dv/tests/known_failures.txt``
 ``make elab``      Yosys reads the default and formal builds and fails on any
                    latch, combinational loop, undriven or multiply driven net
+``make mutants``   Applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+                   the tree and runs its test (section 11.5). Fails when a row
+                   differs from its recorded result
 ``make model``     The four Murphi runs of section 5 with rumur, outside CI
 ``make formal``    The SymbiYosys jobs of section 6 one after another, outside
                    CI, then one result line per property. Fails unless every
@@ -1199,6 +1202,10 @@ List                         Target           Tests
                                               sets64
 ``dv/tests/fence.list``      ``make test``    Message passing and loaded queues
 ``dv/tests/reset.list``      ``make test``    Reset with busy queues, hits beside misses
+``dv/tests/review.list``     ``make test``    Clean victims under SnpShared, an Upgrade from
+                                              O followed by an eviction
+``dv/tests/mshr_wait.list``  ``make test``    Hits while a request waits for a free MSHR, a
+                                              LOAD behind the Upgrade of an LR
 ``dv/tests/rand_long.list``  ``make regress`` Long seeds of the random tests
 ``dv/tests/maint_long.list`` ``make regress`` Long seeds of maint_rand, maint_queued and
                                               maint_cross, ram_tiles on large and sets4k
@@ -1228,6 +1235,107 @@ rand_2c iq1     seeds 1 and 2    seeds 101 to 105
 A failing regression seed is listed in ``dv/tests/known_failures.txt`` as
 ``<build>/<test>/<seed>`` until its cause is fixed, so that one seed does
 not hide failures of the other seeds of the same test.
+
+10.1 Build and run time
+-----------------------
+
+Verilator writes each testbench configuration as one C++ file per split of
+the model (``--output-groups 0``), and the files are compiled by a sub-make
+that shares the jobserver of ``make -j``. ``make test`` therefore runs at
+most NPROC compile jobs over all nine builds, and the builds that finish
+last get the processors the others have left idle. A configuration built on
+its own compiles with BUILD_JOBS jobs, NPROC by default.
+
+The compiler runs through ccache when it is installed, and ``.ci/run``
+installs the Debian package when it is missing. The cache is kept in
+``build/ccache`` (CCACHE_DIR) and hashes paths below the tree relative to
+the tree (CCACHE_BASEDIR, no hash of the working folder), so a copy of the
+tree in another folder finds the objects of the original. The Verilator
+run-time objects and the reference model are the same in every
+configuration and are compiled once. A clean clone starts with an empty
+cache, so the cache saves little in ``make test`` and most in ``make
+mutants``.
+
+A mutant changes one line of one module, and the C++ of its copy keeps the
+file names of the unmutated build. Only the files that hold the changed
+logic differ, as long as the class headers stay the same, because every
+file includes them through the precompiled header. Verilator's DFG
+optimizer numbers its temporaries across the whole model, so with DFG on,
+15 of the first 38 rows of the mutant table changed a header and had to be
+compiled in full. The testbench is built with ``-fno-dfg``, and 2 of the
+first 31 rows then change a header, because the mutant removes or adds a
+variable of the model. The other 29 rows change 1 to 8 of the 68 to 116
+C++ files. DFG off costs about a tenth of the simulation speed (five tests
+of build one, three times each, 7.1 s of processor time against 6.3 s).
+
+``make mutants`` first builds the unmutated configurations of its rows,
+which costs nothing after ``make test`` and fills the cache otherwise. For
+each row's test on seed 1 it takes the processor time, the cycles run and
+the cycle watchdog of the unmutated build from the run of ``make test``, or
+runs the test when ``make test`` did not. Every test prints its cycle count
+and watchdog limit at its end. A mutant run is limited to three times the
+processor time that the unmutated build takes to simulate up to the
+watchdog, and to at least 60 s. A run that stays within its watchdog stays
+within this limit on a machine of any load, so the limit stops only a run
+that no longer advances the simulation. The wall clock stops a run at ten
+times its processor-time limit. A run stopped by either limit fails the
+target, as does a row whose test fails on the unmutated build. The rows run
+longest test first, MUTANT_JOBS (NPROC) at a time, each build on one job.
+
+The figures below were measured on the 8-core machine while other builds
+and a synthesis run shared it, at a load average of 5 to 20. Wall times
+are therefore long against processor times. "Before" is the flow of commit
+23b172d (DFG on, C++ grouped into one file per optimization level, mutant
+copies compiled at -O0), "after" the flow of this revision. Each figure
+gives wall time, then processor time where it was measured.
+
+============================== ============================================ ============== ==============
+Measurement                    Measured with                                Before         After
+============================== ============================================ ============== ==============
+Build one, empty cache         ``make NPROC=2 build/tb/one/Vjl2_tb_top``    277 s, 286 s   246 s, 315 s
+Build sets64, empty cache      ``make build/tb/sets64/Vjl2_tb_top``         749 s, 842 s   not measured
+Mutant row 4 build (one)       ``dv/mutants/run.sh 4``, cache from one      290 s, 157 s   44 s
+Mutant rows 37 and 42 builds   ``dv/mutants/run.sh 4 37 42``                not measured   99 s, 98 s
+Whole run of rows 4, 37, 42    ``dv/mutants/run.sh 4 37 42``, two jobs      not measured   176 s, 147 s
+Cache hits of that run         ``ccache -s``                                none           291 of 300
+fence_mp on two, seed 1        reference run of ``dv/mutants/run.sh 31``    not measured   44 s, 28 s
+Mutant row 29 build (two)      ``dv/mutants/run.sh 4 29``                   not measured   90 s
+Mutant row 29 run              ``dv/mutants/run.sh 4 29``, limit 507 s      not measured   36 s, 34 s
+``make lint``                  ``make lint``                                not measured   44 s, 35 s
+``make elab``                  ``make elab``                                not measured   28 s, 24 s
+157 tests of one, two, small,  ``dv/tb/run_tests.sh`` with TEST_JOBS=2      not measured   158 s, 208 s
+tiny
+============================== ============================================ ============== ==============
+
+The run of rows 4, 37 and 42 includes the rebuild of build one after a
+change of the tests, all from the cache. Row 29 (fence_mp_nofence on two)
+ran 234,000 of its 1,200,000 watchdog cycles and was killed by one failed
+check. With MUTANT_CPU_MARGIN=0 and MUTANT_CPU_MIN=2, ``dv/mutants/run.sh
+29`` stopped the same run at 3 s of processor time, reported the row as
+cpu-limit and failed. The 157 test runs used build one
+without DFG and the builds two, small and tiny with DFG on. With DFG on, the same row 4 built
+in 50 s (46 s of processor time, 66 of 70 compiles from the cache), of
+which Verilator itself took 22 s. Verilator's own run takes 16 to 21 s of
+processor time for build one and about 50 s for four and sets64, so it is
+the larger part of a mutant build with a warm cache.
+
+The whole ``.ci/run`` was not run for these figures, and the figures
+below are estimated for an idle 8-core machine. The nine builds of ``make
+test`` hold about 400 MB of C++, which is about 4,100 s of processor time at
+the rate of build one, or about 9 minutes on 8 jobs. Before, each build
+compiled one large file per optimization level, so the largest build
+(sets64, 68 MB, 749 s on a loaded machine) bounded the phase at about 10
+minutes. The 201 test runs
+take an estimated 600 s of processor time (208 s for the 157 runs
+measured), about 1.5 minutes. ``make lint`` and ``make elab`` take about 1
+minute together. With a warm cache a mutant row takes about 45 s of
+processor time on build one and up to about 120 s on sets64, against 157 s
+on build one for a full build at -O0 before. With a few rows that change a
+header and are compiled in full, the 60 rows of the table take about 10
+minutes against about 23 minutes. The whole ``.ci/run`` is estimated at
+about 22 minutes, against 35 to 50 minutes for earlier runs of the previous
+flow. Lint, test and elab stay at about 11 minutes, above the aim of ten
+minutes.
 
 11 Results
 ==========
@@ -1369,8 +1477,9 @@ cg_inv_queue full x marked            A full queue with a marked entry needs the
 --------------------
 
 The snoop bound and the message-passing test were also run at the ends of
-MSHRS and IQ_DEPTH, seed 1, with the figures below. The rows for large and
-sets4k were run on the RTL of commit 23b172d, the others on earlier RTL.
+MSHRS and IQ_DEPTH, seed 1, with the figures below. The rows for large
+were run on the RTL of commit 58e2d10, the row for sets4k on that of
+commit 23b172d, and the others on earlier RTL.
 
 =========== ====== ============================================ =================
 Test        Build  Figure                                       Target
@@ -1379,7 +1488,7 @@ snoop_bound small  8 cycles at most over 96 snoops, 4 of 4      20 at most
                    MSHRs busy
 snoop_bound large  9 cycles at most over 96 snoops, 32 of 32    20 at most
                    MSHRs busy
-fence_mp    large  2000 iterations, 730 FENCEs with a queued,   none allowed
+fence_mp    large  2000 iterations, 723 FENCEs with a queued,   none allowed
                    no reordering (32 MSHRs)
 fence_mp    small  2000 iterations, no reordering (IQ_DEPTH 0)  none allowed
 fence_mp    iq1    2000 iterations, no reordering (IQ_DEPTH 1)  none allowed
@@ -1458,10 +1567,11 @@ catch it and the recorded result. Rows 1 to 30 were drawn once by
 up were placed by hand, each to show that a named test catches a fault in
 the logic it targets. ``make mutants`` runs in CI. It applies every row to a
 copy of the tree under ``build/mutants``, builds the configuration of the
-row's test with the C++ unoptimized, and runs the test on seed 1. A failing
-test, assertion or cycle watchdog is a kill. The target fails when a row
-differs from its recorded result, cannot be applied, does not build or hits
-the wall-clock limit. Rows 3 and 14 lost their lines when the victim-buffer
+row's test with the flags of ``make test`` through the compiler cache
+(section 10.1), and runs the test on seed 1. A failing test, assertion or
+cycle watchdog is a kill. The target fails when a row differs from its
+recorded result, cannot be applied, does not build or hits its time limit,
+and when the row's test fails on the unmutated build. Rows 3 and 14 lost their lines when the victim-buffer
 pick moved into ``jl2_rr_pick`` and the P2 victim validity moved to the
 PLRU, so they keep the result "gone" and are not run. Rows 39 and 40 lost
 theirs when the 64-cycle count of the LR hold left ``jl2_req_book``. Each
@@ -1483,27 +1593,33 @@ target. Row 80 sends CompAck before the merged requests of a miss are
 performed, row 81 parks every request to a line without an MSHR while any
 MSHR is open, and row 82 keeps MSHR entries valid through reset.
 
-Rows 90 to 94 break logic that the maintenance and LR tests target and
-that no earlier row reached. Row 90 sends the Writeback data of a CLEAN or
-INVAL in state I when a SnpShared has left the line in O, so the home drops
-the dirty data. Row 91 lets a request pass an open CLEAN MSHR of its line,
-and row 92 is the same change run against maint_pinned. Row 93 ends the
-CompAck hold of an LR in the MSHR at once, and row 94 ends it only when the
-reservation is used or cleared. In rows 90, 91 and 94 a bound checker
-stops the run before the test's own check (``jl2_top_chk`` on Writeback
-data in state I from a dirty line and on a missing CompAck, and
+Rows 90 to 97 break logic that the maintenance, LR and snoop tests target
+and that no earlier row reached. Row 90 sends the Writeback data of a CLEAN
+or INVAL in state I when a SnpShared has left the line in O, so the home
+drops the dirty data. Row 91 lets a request pass an open CLEAN MSHR of its
+line. Row 92 is the same change run against maint_pinned, and row 95 the
+same change run against maint_pinned_install. Row 93 ends the CompAck hold
+of an LR in the MSHR at once, and row 94 ends it only when the reservation
+is used or cleared. Row 96 lets every install, not only an aged one, win P0
+over a waiting snoop op. Row 97 lets a request pass the pin of an earlier
+CLEAN whose data waits for a credit. Row 47 now names maint_pinned_install.
+
+In rows 90, 91, 94, 95 and 97 a bound checker stops the run before the
+test's own check (``jl2_top_chk`` on Writeback data in state I from a dirty
+line, on a missing CompAck and on a second request of a line, and
 ``jl2_mshr_chk`` on two MSHRs of one line). Run again with
-``+verilator+error+limit+1000``, the tests report their own checks:
-maint_cross "memory is not the last write" after every SnpShared crossing
-held at the home, maint_pinned_miss "requests while the CLEAN is open" and
-"request before the Writeback data was done", and lr_hold_expire no
-CompAck of its line within 400 cycles of the fill. Row 93 fails
-lr_hold_expire with the CompAck 9 cycles after the fill, against 64 to 88.
-Row 95 is the change of row 91 run against maint_pinned_install. The same
-checker stops it first, and with the limit raised the test reports a
-request before the Writeback data was done for every LOAD and STORE issued
-from 6 cycles before the WbAck reached the cache to the cycle it did. Row 47 now names
-maint_pinned_install and survives it (see the survivors below).
+``+verilator+error+limit+1000``, the tests report their own checks.
+maint_cross reports "memory is not the last write" after every SnpShared
+crossing held at the home. maint_pinned_miss reports "requests while the
+CLEAN is open" and "request before the Writeback data was done", and
+maint_pinned_install reports the latter for every LOAD and STORE issued
+from 6 cycles before the WbAck reached the cache to the cycle it did.
+lr_hold_expire sees no CompAck of its line within 400 cycles of the fill,
+and maint_pinned reports "2 requests while the CLEAN data is pinned" in its
+round of a CLEAN after a store. Row 93 fails lr_hold_expire with the
+CompAck 9 cycles after the fill, against 64 to 88. Rows 47, 92 and 96
+survive (see the survivors below).
+
 Row 100 turns every valid victim entry that a SnpShared hits into O, clean
 ones included (review row R11). It was run on its own with the steps of
 ``dv/mutants/run.sh`` and is killed by review_victim_snp_shared, which finds
@@ -1516,16 +1632,16 @@ by ``make eqy``, and rows 10, 15, 25, 41, 44, 47, 60 and 61, which
 were run one or two at a time with ``dv/mutants/run.sh`` against the
 maintenance tests of this revision. Rows 10, 15, 25 and 41 were run on the
 design with the error answers of parked requests, against err_mshr_targets,
-which now names them. Rows 47 and 90 to 95 were run one at a time with
+which now names them. Rows 47 and 90 to 97 were run one at a time with
 ``dv/mutants/run.sh``, rows 47 and 90 to 94 on the RTL of commit 23b172d
-and row 95 on the RTL of commit 58e2d10.
+and rows 95 to 97 on the RTL of commit 58e2d10.
 
 ========== ===== ===================================================================
 Result     Rows  Row numbers
 ========== ===== ===================================================================
-Killed     53    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 29, 30, 31, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82, 90, 91, 93, 94, 95, 100
+Killed     54    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 29, 30, 31, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82, 90, 91, 93, 94, 95, 97, 100
 Equivalent 2     24, 26
-Survived   5     19, 21, 23, 47, 92
+Survived   6     19, 21, 23, 47, 92, 96
 Gone       4     3, 14, 39, 40
 ========== ===== ===================================================================
 
@@ -1593,7 +1709,15 @@ Row    Reason it survives
        still M and pinned in the tags when the second op arrives, and the
        pin holds the op, so the run does not change. The same change is
        killed by maint_pinned_miss (row 91) and maint_pinned_install
-       (row 95).
+       (row 95), and row 97, which breaks the pin itself, is killed by
+       maint_pinned.
+96     Every install wins P0 over a waiting snoop op. On large the largest
+       service time of snoop_bound rises from 9 to 14 cycles and that of
+       install_age is 10 cycles, both within the bound of 20. Grant data
+       arrives at one beat per cycle and two beats per line, so fills
+       reach the cache at most one line every other cycle, and a snoop op
+       waits behind a short run of installs. A stimulus that keeps a snoop
+       op behind enough installs to pass 20 cycles is not known.
 ====== ======================================================================
 
 11.6 Gate-level tests
