@@ -33,6 +33,7 @@ table=dv/mutants/mutants.tsv
 list=dv/formal/miter/rows.list
 out=$PWD/build/miter
 SMTBMC=${SMTBMC:-yosys-smtbmc}
+SOLVER=${MITER_SOLVER:-bitwuzla}
 mkdir -p "$out"
 
 # Entries of the list, all or those of the rows named
@@ -138,6 +139,7 @@ for entry in "${entries[@]}"; do
       echo "design -copy-from gate -as gate gate"
       echo "miter -equiv -flatten -make_assert gold gate miter"
       echo "hierarchy -top miter"
+      echo "setattr -set keep 1 t:\$dff %x:+[Q] t:\$dff %d"
       echo "opt -fast"
       echo "dffunmap"
       echo "write_smt2 -wires $dir/miter.smt2"
@@ -161,29 +163,40 @@ for entry in "${entries[@]}"; do
       continue
     fi
 
+    # A register without a load is removed by the optimizer and cannot
+    # tell the copies apart, so only those left in the model are tied
+    grep -o '^; yosys-smt2-\(wire\|register\) [^ ]*' "$dir/miter.smt2" | awk '{print $3}' |
+      sort -u > "$dir/model.names"
+    sed 's/^/gold./' "$dir/gold.names" | sort > "$dir/gold.full"
+    sed 's/^/gate./' "$dir/gold.names" | sort > "$dir/gate.full"
+    comm -12 "$dir/gold.full" "$dir/model.names" | sed 's/^gold\.//' > "$dir/gold.kept"
+    comm -12 "$dir/gate.full" "$dir/model.names" | sed 's/^gate\.//' > "$dir/gate.kept"
+    comm -12 "$dir/gold.kept" "$dir/gate.kept" > "$dir/both.kept"
+    dropped=$(($(wc -l < "$dir/gold.names") - $(wc -l < "$dir/both.kept")))
+
     # Power-up, reset and the check in cycle k
     {
       echo "initial"
-      awk '{print "assume (= [gold." $1 "] [gate." $1 "])"}' "$dir/gold.names"
+      awk '{print "assume (= [gold." $1 "] [gate." $1 "])"}' "$dir/both.kept"
       echo "assume (not [in_rst_n])"
       echo "always 1"
       echo "assume [in_rst_n]"
       echo "state $steps"
-      awk '{print "assert (= [gold." $1 "] [gate." $1 "])"}' "$dir/gold.names"
+      awk '{print "assert (= [gold." $1 "] [gate." $1 "])"}' "$dir/both.kept"
     } > "$dir/miter.smtc"
-    nregs=$(wc -l < "$dir/gold.names")
+    nregs=$(wc -l < "$dir/both.kept")
 
     start=$(date +%s)
     # The solver is held below 4 GB of memory
     (ulimit -v 4000000
-      timeout "${MITER_TIMEOUT:-3600}" "$SMTBMC" -s yices --presat -t $((steps + 1)) \
+      timeout "${MITER_TIMEOUT:-3600}" "$SMTBMC" -s "$SOLVER" --presat -t $((steps + 1)) \
         --smtc "$dir/miter.smtc" --dump-vcd "$dir/trace.vcd" "$dir/miter.smt2") \
       > "$dir/smtbmc.log" 2>&1
     rc=$?
     seconds=$(($(date +%s) - start))
     if [ $rc -eq 0 ] && grep -q "Status: PASSED" "$dir/smtbmc.log"; then
       proved=$((proved + 1))
-      echo "mutant $id: $unit converged by cycle $steps in build $build ($nregs registers, ${seconds} s)"
+      echo "mutant $id: $unit converged by cycle $steps in build $build ($nregs registers, $dropped without a load, ${seconds} s)"
     elif grep -q "Status: FAILED" "$dir/smtbmc.log" && [ -s "$dir/trace.vcd" ]; then
       differ=$((differ + 1))
       echo "mutant $id: $unit differs in build $build (${seconds} s), trace $dir/trace.vcd"
