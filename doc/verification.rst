@@ -1060,7 +1060,8 @@ Target             Runs
 ``make model``     The four Murphi runs of section 5 with rumur, outside CI
 ``make formal``    The SymbiYosys jobs of section 6 one after another, outside
                    CI, then one result line per property. Fails unless every
-                   property is proved
+                   property is proved. ``make formal-book`` runs the two jobs
+                   of section 11.5.1 in the same way
 ``make coverage``  The test lists of ``make test`` on coverage builds (line,
                    branch and covergroup points), outside CI. It prints the RTL
                    line and branch figures and the cover points hit and missed,
@@ -1073,10 +1074,16 @@ Target             Runs
 ``make regress``   Builds the configurations named in ``dv/tests/*_long.list``
                    and runs their seeds, three at a time (REGRESS_JOBS),
                    outside CI. The results go to ``build/regress``
-``make eqy``       Applies each mutant row of ``dv/formal/eqy/rows.list`` to
-                   a copy of the RTL and proves its unit equivalent to the
-                   unit of the sources with eqy, at the parameters of every
-                   shipped build, outside CI. Fails unless every proof passes
+``make eqy``       Proves a planted control different, then applies each
+                   mutant row of ``dv/formal/eqy/rows.list`` to a copy of the
+                   RTL and proves its unit equivalent to the unit of the
+                   sources with eqy (sby strategy), at the parameters of
+                   every shipped build, outside CI. Fails unless the control
+                   fails and every proof passes
+``make miter``     Reset-convergence proofs of the mutant rows of
+                   ``dv/formal/miter/rows.list`` (section 11.5), outside CI.
+                   Fails unless every row is proved and every control line
+                   is told apart
 ================== ============================================================
 
 The random tests of several caches run in both places, as listed below
@@ -1330,14 +1337,49 @@ MSHR opened by an LR counts its own hold from the same install, so the count
 of the book never ended a hold that was still running. Rows 60 and 61 were
 added for err_upg_lost and lr_hold_merged.
 
-A survivor that no test from the specification can catch is given to
-``make eqy`` (``dv/formal/eqy/``), listed in ``dv/formal/eqy/rows.list``
-with the unit that holds its line. The target applies the row to a copy of
-``rtl/``, elaborates ``jl2_top`` with the parameters of each shipped build
-(default, small, large, layout and formal) and proves with eqy that the
-unit below it equals the same unit of the sources, with the RAM macros as
-black boxes. A row counts as equivalent only when eqy ends with PASS in all
-five builds. Rows recorded as "equivalent" are not run by ``make mutants``.
+A survivor that no test from the specification can catch is given to one
+of three proofs, each outside CI and each on one solver process. Rows
+recorded as "equivalent" are not run by ``make mutants``.
+
+``make eqy`` (``dv/formal/eqy/``) takes the rows of
+``dv/formal/eqy/rows.list``, each with the unit that holds its line. It
+applies the row to a copy of ``rtl/``, elaborates ``jl2_top`` with the
+parameters of each shipped build (default, small, large, layout and formal)
+and proves with eqy that the unit below it equals the same unit of the
+sources, with the RAM macros as black boxes. A row counts as equivalent
+only when eqy ends with PASS in all five builds. The partitions are proved
+with the sby strategy (smtbmc with yices, k-induction to depth 10). The sat
+strategy of the installed eqy is not used, because it passes every
+partition that holds a register of the gate copy, whatever the register
+computes. Its script asks the solver for an undefined initial state and
+for a defined ``$anyinit`` value at once, which no model satisfies, so no
+counterexample can exist. A register that loads the inverse of its input
+passes under it. Every run of ``make eqy`` therefore proves that planted
+control first and stops unless eqy reports the difference. Rows 24 and 26
+had been recorded as equivalent from sat-strategy runs, and the earlier
+proofs quoted for rows 19 and 47 came from the same flow, so none of them
+stands. The list holds no row at present.
+
+``make miter`` (``dv/formal/miter/``) proves rows whose change the design
+overwrites soon after reset, such as a reset value. Each line of
+``dv/formal/miter/rows.list`` names the row, the unit, a cycle k and the
+builds. The target applies the row to a copy, flattens the unit of the
+sources and of the copy with the behavioural RAM models, and builds a Yosys
+miter of the two with shared inputs. yosys-smtbmc with bitwuzla then
+checks that every output agrees in cycles 0 to k and every register, memory
+words included, agrees in cycle k. Registers without a load are removed by
+the optimizer before the check, which they cannot affect. Yices was
+dropped for this job because it passed 4 GB on the miter of ``jl2_top``. Both copies start from the same arbitrary power-up state,
+with ``rst_n`` low in cycle 0 and high from cycle 1 on. The two copies are
+the same deterministic machine apart from the row and see the same inputs,
+so registers that agree in cycle k agree in every later cycle and no input
+sequence can tell them apart. A later reset is a case of the same check.
+The bounded check is therefore a complete proof. A control line marked
+"differs" must fail, which shows that the check can fail.
+
+``make formal-book`` proves row 23 through an invariant of the whole
+design, with ``jl2_top`` of the formal build and every input free (section
+11.5.1).
 
 Rows 80 to 82 break the logic that the reset and miss tests of section 8
 target. Row 80 sends CompAck before the merged requests of a miss are
@@ -1345,11 +1387,12 @@ performed, row 81 parks every request to a line without an MSHR while any
 MSHR is open, and row 82 keeps MSHR entries valid through reset.
 
 The results below come from the last run of ``make mutants``, except rows
-19, 21, 23, 24, 26 and 80 to 82, which were run afterwards on their own
-with ``dv/mutants/run.sh`` against the tests now in their rows, or proved
-by ``make eqy``, and rows 10, 15, 25, 41, 44, 47, 60 and 61, which
-were run one or two at a time with ``dv/mutants/run.sh`` against the
-maintenance tests of this revision. Rows 10, 15, 25 and 41 were run on the
+19, 21, 26 and 80 to 82, which were run afterwards on their own with
+``dv/mutants/run.sh`` against the tests now in their rows (row 26 keeps the
+survival it showed there before its withdrawn proof), rows 23 and 24,
+which were proved by ``make formal-book`` and ``make miter``, and rows 10,
+15, 25, 41, 44, 47, 60 and 61, which were run one or two at a time with
+``dv/mutants/run.sh`` against the maintenance tests of this revision. Rows 10, 15, 25 and 41 were run on the
 design with the error answers of parked requests, against err_mshr_targets,
 which now names them.
 
@@ -1357,20 +1400,27 @@ which now names them.
 Result     Rows  Row numbers
 ========== ===== ===================================================================
 Killed     45    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82
-Equivalent 2     24, 26
-Survived   6     19, 21, 23, 29, 31, 47
+Equivalent 2     23, 24
+Survived   6     19, 21, 26, 29, 31, 47
 Gone       4     3, 14, 39, 40
 ========== ===== ===================================================================
 
-The rows proved equivalent by ``make eqy`` are listed below. Each keeps the
-test it was last run against, which it survives.
+The rows proved equivalent are listed below with the proof that holds
+them. Each keeps the test it was last run against, which it survives. The
+times were measured on the 8-core host at load averages of 13 to 17.
 
-====== =============== ==================================================
-Row    Unit            Change
-====== =============== ==================================================
-24     jl2_core_if     Reset value of a response-slot flag
-26     jl2_plru        Direction of the PLRU reset walk
-====== =============== ==================================================
+====== ================================ ===================== ======= ===========
+Row    Change                           Proof                 Build   Time
+====== ================================ ===================== ======= ===========
+23     The retire of an MSHR sets its   ``make formal-book``, formal  80 s (ind),
+       CLEAN flag in ``jl2_req_book``   invariant by                  347 s (pdr)
+       instead of clearing it           k-induction (depth
+                                        12) and by abc pdr
+24     Reset value of a response-slot   ``make miter``,       formal  70 s
+       flag of ``jl2_core_if``          ``jl2_top``, k = 2            (solver),
+                                                                      4 min in
+                                                                      all
+====== ================================ ===================== ======= ===========
 
 The survivors are explained below. They stand in the known issues of the
 README until they have a test or a proof.
@@ -1378,11 +1428,17 @@ README until they have a test or a proof.
 ====== ======================================================================
 Row    Reason it survives
 ====== ======================================================================
-19     Reset value of a replay-queue flag. It survives ``reset_busy``,
-       ``reset_status``, ``reset_mid`` and ``reset_first``. eqy proved
-       ``jl2_replay_q`` with the row equal to the unit without it in the
-       builds default, small and large, but the unit has changed since and
-       the proof has not been run on it again.
+19     The clear of the early-wake flag of the replay queue (line 371) is
+       made a set, not its reset value (the reset line has aligned spaces
+       and never matches the row). From the first cycle after reset the
+       flag stays set, so a request that waits for a free MSHR is always
+       woken and reissues while no MSHR is free, taking P0 cycles from the
+       core. It survives ``reset_busy``, ``reset_status``, ``reset_mid`` and
+       ``reset_first``. A hit stream while all MSHRs are busy and a miss
+       waits for one would show the lost P0 cycles. The earlier eqy proof
+       came from the sat strategy and does not stand. A Yosys BMC of the
+       eqy partition of ``early_reg`` shows the flag of the two copies
+       apart from the second cycle after reset.
 21     The MSHR drain flag is ORed over all entries. It survives
        ``hit_beside_miss`` (hits beside an LR hold, a pending CLEAN and a
        drain, with the same latencies as the unchanged design) and
@@ -1392,12 +1448,14 @@ Row    Reason it survives
        ``rand_2c +IQ_LOAD``, which is a listed known failure for the same
        reason (the queue is not filled). eqy cannot prove it at the unit,
        because ``lk_drain`` is an output of ``jl2_mshr``.
-23     Reset value of the CLEAN flag of each MSHR. It survives
-       ``reset_busy``, ``reset_status``, ``compack_targets``, ``reset_mid``
-       and ``reset_first``. eqy finds the unit different only at its
-       ``lookup_clean`` output, which is read together with an MSHR line
-       match. Whether every MSHR that can match has been allocated since
-       reset is a property of the whole design, which eqy does not prove.
+26     The PLRU clearing walk counts down. From set 0 it steps to the last
+       set, which ends the walk, so only the first and last sets are
+       cleared and the other PLRU rows keep their power-up contents, while
+       section 11 of the architecture clears the whole array. The victim of
+       a full set then depends on those contents. With two sets (the formal
+       build) the walk is unchanged. No test compares the victim way after
+       reset with a PLRU that starts cleared. The earlier eqy proof came
+       from the sat strategy and does not stand.
 29     The invalidation queue ages downward, so entries are promoted almost
        at once. Only the time an entry stays queued changes, and rand_2c on
        tiny does not measure it. fence_mp_nofence, which needs an entry to
@@ -1410,9 +1468,52 @@ Row    Reason it survives
        maint_pinned_miss sends a LOAD or STORE after a SnpInv or SnpShared
        has crossed the CLEAN, so the tags no longer hold the line in M and
        only the open CLEAN MSHR can hold the request back. With the row
-       applied the run is the same to the cycle. eqy proved
-       ``jl2_req_decide`` with the row equal to the unchanged module at its
-       own ports (606 of 606 partitions) before the error-answer change of
-       the same module. The proof has not been repeated on the current
-       module or by ``make eqy``.
+       applied the run is the same to the cycle. The only difference at
+       the ports is a hit that reaches P2 in the cycle the install op of
+       the CLEAN is at P3, which the row answers at once instead of after
+       the Writeback data has left the victim slot. The interface
+       specification allows both. The earlier eqy proof of ``jl2_req_decide`` came from the sat strategy and does
+       not stand. On the module before the free-entry pick moved to
+       ``jl2_low_pick``, eqy found 25 of its 606 partitions different in
+       the default build (``park``, ``park_kind``, ``tgt_park``, ``rsp`` and
+       others).
 ====== ======================================================================
+
+11.5.1 CLEAN flag of row 23
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Row 23 makes the retire of MSHR m set ``clean_reg[m]`` of ``jl2_req_book``
+instead of clearing it. It is not a reset value, and the flag differs again
+after every retire, so reset convergence does not apply. The flag is read
+only as ``lookup_clean`` at the index of the MSHR line match, and
+``jl2_req_lookup`` passes it on as ``lk_clean`` only when the match comes
+from the MSHR file, because an allocation at P3 forwards its own flag. The
+MSHR file matches only entries whose ``valid_vec`` bit is set, and every
+allocation writes the flag in both copies. The row is therefore never seen
+if no valid entry has been retired since its allocation. If that holds in
+every reachable state, the two copies keep equal registers apart from the
+flags of entries that are not valid, which are never read, so they cannot
+be told apart.
+
+The bound checker ``dv/checkers/jl2_req_book_chk.sv`` keeps one bit per
+MSHR, set by an allocation and cleared by a retire in the order of the
+book (allocation last), and states the three properties below. ``make
+formal-book`` proves them on ``jl2_top`` of the formal build with every
+input free, so no rule of the environment is assumed, by k-induction
+(``book_ind``) and by abc pdr (``book_pdr``). The testbench checks
+a_valid_live in every build.
+
+============== ===========================================================
+Property       Statement
+============== ===========================================================
+a_alloc_free   An allocation names an MSHR that is neither valid nor busy
+a_retire_clear A retire names an MSHR that is no longer valid
+a_valid_live   Every valid MSHR has been allocated since its last retire
+============== ===========================================================
+
+Both jobs were also run on a copy in which an MSHR in the retire phase
+stays valid at its retire (line 372 of ``jl2_mshr_entry.v``, ``if
+(retire_hit)`` made ``if (1'b0)``). There the base case found no failure
+to depth 12 and the induction failed at a_retire_clear. A BMC of the
+same copy to depth 24 failed a_retire_clear in step 23 (166 s), and its
+pdr job ended without a result at its 1,200 s limit.
