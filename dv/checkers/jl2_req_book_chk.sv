@@ -12,16 +12,16 @@ module jl2_req_book_chk #(
 );
 
   // MSHR events, the same signals for the book and the MSHR file
-  wire              alloc = jl2_top.mshr_alloc_valid;
-  wire [MSHR_W-1:0] alloc_idx = jl2_top.mshr_alloc_idx;
-  wire              retire = jl2_top.mshr_retire_valid;
-  wire [MSHR_W-1:0] retire_idx = jl2_top.mshr_retire_idx;
-  wire [ MSHRS-1:0] valid_vec = jl2_top.u_mshr.valid_vec;
-  wire [ MSHRS-1:0] free_vec = jl2_top.u_mshr.free_vec;
+  wire               alloc = jl2_top.mshr_alloc_valid;
+  wire  [MSHR_W-1:0] alloc_idx = jl2_top.mshr_alloc_idx;
+  wire               retire = jl2_top.mshr_retire_valid;
+  wire  [MSHR_W-1:0] retire_idx = jl2_top.mshr_retire_idx;
+  wire  [ MSHRS-1:0] valid_vec = jl2_top.u_mshr.valid_vec;
+  wire  [ MSHRS-1:0] free_vec = jl2_top.u_mshr.free_vec;
 
   // Entries written by an allocation since their last retire, with the
   // priority of the book's flag update (allocation last)
-  logic [MSHRS-1:0] live_reg;
+  logic [ MSHRS-1:0] live_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) live_reg <= '0;
@@ -58,7 +58,8 @@ module jl2_req_book_chk #(
 `else
   a_valid_live :
   assert property (@(posedge clk) disable iff (!rst_n) valid_live)
-  else $error("%m: MSHR valid without an allocation since its retire (%b, %b)", valid_vec, live_reg);
+  else
+    $error("%m: MSHR valid without an allocation since its retire (%b, %b)", valid_vec, live_reg);
 `endif
 
 endmodule
