@@ -1591,8 +1591,8 @@ times were measured on the 8-core host at load averages of 13 to 17.
 ====== ================================ ===================== ======= ===========
 Row    Change                           Proof                 Build   Time
 ====== ================================ ===================== ======= ===========
-23     The retire of an MSHR sets its   ``make formal-book``, formal  80 s (ind),
-       CLEAN flag in ``jl2_req_book``   invariant by                  347 s (pdr)
+23     The retire of an MSHR sets its   ``make formal-book``, formal  47 s (ind),
+       CLEAN flag in ``jl2_req_book``   invariant by                  195 s (pdr)
        instead of clearing it           k-induction (depth
                                         12) and by abc pdr
 24     Reset value of a response-slot   ``make miter``,       formal  70 s
@@ -1634,7 +1634,11 @@ Row    Reason it survives
        a full set then depends on those contents. With two sets (the formal
        build) the walk is unchanged. No test compares the victim way after
        reset with a PLRU that starts cleared. The earlier eqy proof came
-       from the sat strategy and does not stand.
+       from the sat strategy and does not stand. With the sby strategy
+       (``dv/formal/eqy/run.sh 26``, 34 minutes for the five builds) every
+       partition of ``jl2_plru`` but ``walk_set_reg`` was proved in the
+       builds default, small, large and layout, and ``walk_set_reg`` failed
+       in each. The formal build passed.
 47     A request that meets a line pinned by an earlier CLEAN. The row
        survives maint_pinned_miss and maint_pinned_install, which sweeps
        the request across the install of the CLEAN. With the row applied
