@@ -63,6 +63,7 @@ fi
 # of one cycle and the cycle watchdog of the test. A run of make test newer
 # than the build is taken as it is.
 ref=$out/ref
+rm -rf "$ref"
 mkdir -p "$ref"
 : > "$ref/missing.list"
 for pair in $(for id in "${ids[@]}"; do echo "${config_of[$id]}/${test_of[$id]}"; done | sort -u); do
@@ -177,7 +178,7 @@ for id in "${ids[@]}"; do
   echo "$cpu $id $config $test $limit $((limit * wall_factor))" >> "$out/jobs"
 done
 sort -k1,1nr "$out/jobs" | cut -d' ' -f2- |
-  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one "$table" "$out"
+  xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one "$table" "$out"
 
 # ============================================================================
 # Summary against the recorded results
@@ -210,7 +211,7 @@ for id in "${ids[@]}"; do
       ;;
     *)
       bad=$((bad + 1))
-      echo "mutant $id: $seen ($where, $test), not run"
+      echo "mutant $id: $seen ($where, $test), no result"
       ;;
   esac
 done
