@@ -11,7 +11,8 @@
 # has no recorded result. Rows recorded as survived are reported and do not
 # fail the run, because each stands in the known-issues list of the README.
 # Rows recorded as gone lost their line in a later change of the design, and
-# rows recorded as equivalent are proved by make eqy, so neither is run.
+# rows recorded as equivalent are proved by make eqy, make miter or make
+# formal-book, so neither is run.
 set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
