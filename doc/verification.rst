@@ -60,8 +60,8 @@ CAPACITY, WAYS and MSHRS each take both ends of the range of the interface
 specification (section 2) and the middle, IQ_DEPTH takes 0, 1, 4 and 8, and
 VICTIMS, SNOOP_DEPTH and PADDR_WIDTH take both ends. The builds sets64 and
 sets4k also reach the fewest and the most sets of the range. The tiny build
-is below the product range and matches the formal build. The builds
-iq1 serves the fence tests.
+is below the product range and matches the formal build. The build iq1
+serves the fence tests at IQ_DEPTH 1 with the default sizes.
 
 3 Home model
 ============
@@ -638,6 +638,9 @@ fence_mp                Message passing across two caches with the   two (1)
                         reordering allowed (section 8.1)
 fence_mp_nofence        The same pattern without FENCEs, reordering  two (1)
                         required (section 8.1)
+fence_snoop             A FENCE whose marked entry is held by a      two (1)
+                        stream of snoop ops answers only after its
+                        line-loss notice (section 8.1)
 sys_upgrade_race        Two S holders store at once, the loser's     two (1)
                         Upgrade answered with data
 sys_snoop_victim        A snoop hits an M line in the victim buffer  two (1)
@@ -681,6 +684,25 @@ model_store_between_loads   LOAD, STORE, LOAD to one line under an S tiny (1 2 3
                             grant, CompAck before the Upgrade        two (1 2)
 =========================== ======================================== ==================
 
+The two tests below cover review rows R11 and M3. They are listed in
+``dv/tests/review.list``. In review_victim_snp_shared the home holds back
+the request credits of cache 0 (``cfg.req_crd_hold``) and the cache spends
+the ones it has on misses to empty sets, so the EvictClean of the clean
+victim waits while the snoop finds it. The state of the victim is sampled
+every cycle from the ownership check's state export.
+
+=========================== ======================================== ==================
+Test                        Shows                                    Build (seeds)
+=========================== ======================================== ==================
+review_victim_snp_shared    E and S victims waiting for request      two (1 2, 3
+                            credit answer SnpShared with SnpResp S   +STRESS=1)
+                            and no data, stay clean and leave by
+                            EvictClean
+review_upgrade_owner_evict  PREFETCH_W on an O line beside a sharer  two (1 2, 3
+                            gets UpgradeGrant M, and the eviction    +STRESS=1)
+                            writes the dirty data to home memory
+=========================== ======================================== ==================
+
 The tests below exercise the resources that the parameters size. They are
 in ``dv/tests/tests_param.svh`` and watch the ports of cache 0. Each runs on
 the builds that put its parameter at its ends, listed in
@@ -715,87 +737,86 @@ addr_top     Two lines that differ only in address bit          one, small, larg
 ============ ================================================== ====================
 
 The random test of several caches runs on every build of section 2 that
-holds more than one cache: rand_4c on four and sets64, rand_2c on small,
-large, sets4k and tiny. The snoop bound is measured at both MSHR ends
+holds more than one cache: rand_4c on four and sets64, rand_2c on two, small,
+large, sets4k, tiny and iq1. The snoop bound is measured at both MSHR ends
 (snoop_bound on small and large), and the message-passing test runs at
-IQ_DEPTH 0, 1, 4 and 8 (fence_mp on small, iq1, sets4k and two). It needs
-256 sets at least, so it does not run on sets64. The
-directed tests evict_dirty, snp_s_inv_full and snp_victim also run on
-sets64 and sets4k.
+IQ_DEPTH 0, 1, 4 and 8 (fence_mp on small, iq1, sets4k and two) and at
+32 MSHRs (fence_mp on large). It needs 256 sets at least, so it does not run
+on sets64. The directed tests evict_dirty, snp_s_inv_full and snp_victim
+also run on sets64 and sets4k.
 
 The tests of CLEAN and INVAL, of the error capture, of the LR hold, of the
 aged install, of register access right after reset and of the RAM tiles
 (``dv/tests/tests_maint.svh``) are listed below with the builds and seeds of
 ``dv/tests/maint.list``. Longer seeds are in ``dv/tests/maint_long.list`` and
-run only in ``make regress``. Arrays above 4096 bits are built from
-register-file tiles. The data banks and, from 128 sets, the tag copies use
-128-deep tiles, the tag copies of 64 sets use 64-deep tiles, and the replay
-queue data and, at 32 MSHRs, the fill buffers use 32-deep tiles. The build
-sets64 (CAPACITY 65536, WAYS 16, MSHRS 32) holds 64-deep and 32-deep tiles,
-and ram_tiles uses its cache 0 only. The replay queue data has 16 rows, so
-only the fill buffers at 32 MSHRs (builds sets64 and large) reach the upper
-half of a 32-deep tile. For this reason ram_tiles opens one load miss per
-MSHR at once before it writes the sets.
+run only in ``make regress``.
 
-================= ============================================== ========================
-Test              Shows                                          Build (seeds)
-================= ============================================== ========================
-maint_rand        CLEAN and INVAL mixed into loads, stores,      four (2), and in make
-                                                                 regress four (1), four
-                                                                 (3 to 6, 3000 ops)
-                  AMOs, LR/SC, PREFETCH_W and FENCE from four
-                  caches on few lines with backpressure on
-                  every link, each CLEAN and INVAL checked as
-                  described below
-maint_victim      CLEAN and INVAL of a dirty line in the victim  two (1)
-                  buffer wait for the entry to free
-maint_mshr        CLEAN and INVAL wait behind an open miss of    two (1)
-                  the line (load, store or AMO)
-maint_queued      CLEAN and INVAL of a line whose SnpInv is      two (1 2)
-                  queued regain it by ReadUnique after the apply
-maint_pinned      CLEAN and INVAL of a line pinned by an         one (1)
-                  earlier CLEAN whose data has no credit
-maint_cross       CLEAN and INVAL crossed by a SnpInv or a       two (1 2)
-                  SnpShared, forced by holding the Writeback
-                  at the home and at random delays. Memory
-                  holds the Writeback data after a SnpShared,
-                  and after a SnpInv only when the data left
-                  in state M. The other cache's INVAL then
-                  leaves memory as the reference model
-maint_pinned_miss A LOAD or STORE of cache 0 meets its own     two (1)
-                  CLEAN while the Writeback waits at the home
-                  and a SnpInv or SnpShared has crossed it. No
-                  request leaves before the Writeback data
-err_ovf           CRD_OVF on each outbound link and IN_OVF on    one (1)
-                  s_snp in ERR_STATUS, ERR_INFO, ERR_ADDR and
-                  irq, a later error keeping the capture
-err_mshr_targets  A grant in S to a ReadUnique or an Upgrade     one (1)
-                  answers every merged target ERROR, one
-                  CompAck, BAD_STATE captured
-err_upg_lost      Both sharers INVAL at once and the home        two (1)
-                  grants the loser's Upgrade without data. The
-                  loser answers ERROR, sends one CompAck and
-                  captures UPG_LOST, and the line then misses
-                  again
-lr_hold_expire    CompAck after an LR grant waits 64 cycles,     two (1)
-                  also after the UpgradeGrant of an LR on an S
-                  line, another cache's store waits for it, an
-                  SC or a plain miss releases it at once
-lr_hold_merged    An LR merged behind a store or load miss of    two (1)
-                  its line gets no CompAck hold, a prompt SC
-                  succeeds when no other cache stores, and
-                  memory ends as the reference model
-install_age       Installs win P0 against waiting snoop ops      one (1)
-                  while SnpShared streams and core responses
-                  stall, counted by jl2_arb_cnt_chk, the snoop
-                  bound held
-apb_first_cycle   APB read and write with the setup or the       one (1)
-                  access phase in the first cycle after reset
-ram_tiles         Every set and way written and read back as     one (1), sets64 (1),
-                  hits, and one load miss per MSHR with all      and in make regress
-                  MSHRs busy, on 128-deep, 64-deep and 32-deep   large (1)
-                  tiles
-================= ============================================== ========================
+==================== ============================================== ========================
+Test                 Shows                                          Build (seeds)
+==================== ============================================== ========================
+maint_rand           CLEAN and INVAL mixed into loads, stores,      four (2), and in make
+                                                                    regress four (1), four
+                                                                    (3 to 6, 3000 ops)
+                     AMOs, LR/SC, PREFETCH_W and FENCE from four
+                     caches on few lines with backpressure on
+                     every link, each CLEAN and INVAL checked as
+                     described below
+maint_victim         CLEAN and INVAL of a dirty line in the victim  two (1)
+                     buffer wait for the entry to free
+maint_mshr           CLEAN and INVAL wait behind an open miss of    two (1)
+                     the line (load, store or AMO)
+maint_queued         CLEAN and INVAL of a line whose SnpInv is      two (1 2)
+                     queued regain it by ReadUnique after the apply
+maint_pinned         CLEAN and INVAL of a line pinned by an         one (1)
+                     earlier CLEAN whose data has no credit
+maint_cross          CLEAN and INVAL crossed by a SnpInv or a       two (1 2)
+                     SnpShared, forced by holding the Writeback
+                     at the home and at random delays. Memory
+                     holds the Writeback data after a SnpShared,
+                     and after a SnpInv only when the data left
+                     in state M. The other cache's INVAL then
+                     leaves memory as the reference model
+maint_pinned_miss    A LOAD or STORE of cache 0 meets its own       two (1)
+                     CLEAN while the Writeback waits at the home
+                     and a SnpInv or SnpShared has crossed it. No
+                     request leaves before the Writeback data
+maint_pinned_install A LOAD or STORE of cache 0 after a SnpInv      two (1)
+                     crossed its CLEAN, issued from 6 cycles
+                     before the WbAck reaches the cache to 16
+                     after it. No request leaves before the
+                     Writeback data, and the sweep places requests
+                     in each of the 8 cycles before the CLEAN's
+                     OKAY
+err_ovf              CRD_OVF on each outbound link and IN_OVF on    one (1)
+                     s_snp in ERR_STATUS, ERR_INFO, ERR_ADDR and
+                     irq, a later error keeping the capture
+err_mshr_targets     A grant in S to a ReadUnique or an Upgrade     one (1)
+                     answers every merged target ERROR, one
+                     CompAck, BAD_STATE captured
+err_upg_lost         Both sharers INVAL at once and the home        two (1)
+                     grants the loser's Upgrade without data. The
+                     loser answers ERROR, sends one CompAck and
+                     captures UPG_LOST, and the line then misses
+                     again
+lr_hold_expire       CompAck after an LR grant waits 64 cycles,     two (1)
+                     also after the UpgradeGrant of an LR on an S
+                     line, another cache's store waits for it, an
+                     SC or a plain miss releases it at once
+lr_hold_merged       An LR merged behind a store or load miss of    two (1)
+                     its line gets no CompAck hold, a prompt SC
+                     succeeds when no other cache stores, and
+                     memory ends as the reference model
+install_age          Installs win P0 against waiting snoop ops      one (1)
+                     while SnpShared streams and core responses
+                     stall, counted by jl2_arb_cnt_chk, the snoop
+                     bound held
+apb_first_cycle      APB read and write with the setup or the       one (1)
+                     access phase in the first cycle after reset
+ram_tiles            Every set and way written and read back as     one (1), sets64 (1),
+                     hits, and one load miss per MSHR with all      and in make regress
+                     MSHRs busy, on 128-deep, 64-deep and 32-deep   large (1), sets4k (1)
+                     tiles
+==================== ============================================== ========================
 
 The test err_mshr_targets passes on the design with the error answers of
 parked requests (build one, seed 1): every merged target answers ERROR,
@@ -807,6 +828,49 @@ after the refused UpgradeGrant. In install_age the snoop stream reaches
 about 0.6 snoop ops per cycle, because eight snoop credits cover the round
 trip of a snoop, so the installs are also held back by core response
 backpressure until they age.
+
+maint_pinned_install on build two, seed 1, accepted 26 of its 48 requests
+before the CLEAN's OKAY, at least two in each of the 8 cycles before it,
+and every LOAD or STORE sent its ReadShared or ReadUnique after the last
+Writeback data beat.
+
+Arrays above 1024 bits are built from register-file tiles (architecture
+specification, section 3). The tile depth is 128 rows for arrays of 128 rows
+or more, 64 rows above 32 rows and 32 rows otherwise. The arrays of each
+build of section 2 are listed below with their rows, bits per row and tile
+depth.
+
+=================== ============= ============= ============= ============ ============
+Build               Tag copy      Data bank     PLRU          Replay queue Fill buffer
+=================== ============= ============= ============= ============ ============
+one, two, four, iq1 512 × 288,    2048 × 256,   512 × 7,      16 × 288,    16 × 256,
+                    128           128           128           32           32
+small               256 × 84, 128 512 × 256,    flops         16 × 288, 32 flops
+                                  128
+large               1024 × 624,   8192 × 256,   1024 × 15,    16 × 288, 32 32 × 256,
+                    128           128           128                        32
+sets64              64 × 688, 64  512 × 256,    flops         16 × 288, 32 32 × 256,
+                                  128                                      32
+sets4k              4096 × 68,    8192 × 256,   4096 × 3,     16 × 288, 32 flops
+                    128           128           128
+tiny                flops         flops         flops         16 × 288, 32 flops
+=================== ============= ============= ============= ============ ============
+
+ram_tiles writes and reads back every row of the tag copies and data banks
+of cache 0, and every fill buffer row through one load miss per MSHR, all
+open at once. The replay queue has 16 rows in every build, so only the fill
+buffers at 32 MSHRs reach the upper half of a 32-deep tile. In ``make test``
+ram_tiles runs on one (128-deep tiles in several rows of tiles, 32-deep
+tiles with 16 rows used) and on sets64 (64-deep tiles, 32-deep tiles with
+all 32 rows used, 128-deep data banks), so every tile depth that a build
+uses is reached with rows in both halves of its tiles. Mutants 42 to 44
+drop the writes to the upper half of every tile of one depth, and each is
+killed by ram_tiles. The arrays of large and sets4k, with up to 64 rows of
+tiles per array, are swept by ram_tiles on large and sets4k in ``make
+regress``. In ``make test`` the builds large and sets4k reach their tiles
+through the random and parameter tests, on a few sets only. ram_tiles fills
+empty ways, so it does not check the PLRU array, which is checked by
+way_plru on one set.
 
 A CLEAN or INVAL of maint_rand is checked once its response has arrived,
 its Writeback data, EvictClean or CompAck has reached the home, the home
@@ -869,7 +933,8 @@ hit_beside_miss  Load hits within 5 cycles of acceptance during one (1)
                  drains eight targets
 compack_targets  Stores and loads accepted during a miss are    one (1 2)
                  performed before its CompAck, so a snoop held
-                 at the home until the CompAck finds every store
+                 at the home until the CompAck finds every
+                 store
 ================ ============================================== ========================
 
 8.1 Message passing and loaded queues
@@ -924,12 +989,36 @@ queue peak and the queue occupancy at each FENCE acceptance of that cache.
 With ``+FILLS=n`` the writer also stores n lines that the reader holds in
 S together with a, so that up to seven entries are queued with a.
 
+In fence_mp the marked entries are applied in the idle slots of the
+FENCE's own wait for the earlier hits, so a FENCE that does not wait for
+them goes unseen. fence_snoop closes that gap with snoop ops, which outrank
+every apply at P0. The reader (cache 1) holds a in S, a pool of 16 lines in
+E (one per set from set 40) and keeps 8 to 12 load hits outstanding, a
+number drawn per iteration. Once the writer's store of a = *i* has
+responded, the home snoops every pool line of the reader with SnpInv, as
+probes outside the directory protocol. Each E line needs a snoop op, and
+the reader's SNOOP_DEPTH entries give bursts of eight ops in consecutive
+cycles. After 0 to 12 cycles the reader stops its hits and issues a FENCE
+and then a load of a. The entry of a is then a few cycles old and the queue
+is not full, so between the snoop ops and the earlier hits it has no idle
+slot before the FENCE marks and promotes it. The test runs 200 iterations
+(``+ITERS``) with a fast home (two cycles) and quiet links. A FENCE accepted
+with a queued fails the test when it responds before the line-loss notice
+of a (interface specification, section 7.3), and the load of a that
+follows it fails the test when it finds a still queued or returns an older
+a. The test prints the iterations, the FENCEs that found a queued, those
+answered before the notice, the loads of a that found it queued, the stale
+loads, the stale reads counted by the reference model and the queue
+occupancy at each FENCE acceptance.
+
 With ``+IQ_LOAD`` the random tests rand_2c and rand_4c run on a pool of up
 to 16 lines, fewer when the tags cannot hold them beside one hit line per
 cache. Every cache streams loads, two in three to a line of its own in set 0
 and one in three to the pool, so it holds most pool lines in S while its
 pipeline stays busy. One random operation in ten is a burst that stores to
-every pool line at once. Request gaps and core response stalls are off and
+every pool line at once, and about one in twelve is a sweep that loads
+every pool line, so that the cache holds the whole pool in S when the next
+burst of another cache comes. Request gaps and core response stalls are off and
 the home answers after a fixed two cycles, so the SnpInvs of one burst
 reach the other caches within a few cycles. The test prints the peak
 occupancy of each queue, from the same mirror, and the stale reads counted
@@ -981,14 +1070,25 @@ peak at 7 of 8, so that run fails and is listed as a known failure. The
 loaded-queue mode has not been run on large, sets64, sets4k and tiny.
 
 A FENCE that responds without waiting for its marked entries (mutant 31 of
-``dv/mutants/mutants.tsv``) still survives fence_mp. A FENCE of the reader
-waits for the responses of the ten hits outstanding before it, and the
-marked entries are applied in the idle slots of that wait. With six fill
-lines (``+FILLS=6``, 150 iterations per pair, no response stalls) 36 FENCEs
-of the reader were accepted with seven entries queued, and the mutant still
-survived. With fewer hits outstanding the entries are applied before the
-FENCE is accepted. A test that keeps the pipeline busy with snoop ops
-across the FENCE is needed and not yet written.
+``dv/mutants/mutants.tsv``) survives fence_mp, because the marked entries
+are applied in the idle slots of the FENCE's wait for the ten earlier hits.
+fence_snoop gave the figures below on build two (RTL of commit 23b172d).
+Every FENCE of the reader was accepted with exactly one entry queued, the
+entry of a. With mutant 31 applied to a copy, the load of a after a FENCE
+answered too early still returned the new a, because the apply of a came
+first at P0. Its failures are the notice order and the loads that found a
+queued, not stale data.
+
+====== ==== ========== ============ ============== ============== ======
+Design Seed Iterations FENCEs with  FENCE answered Loads of a     Stale
+                       a queued     before the     with a queued  reads
+                                    notice of a
+====== ==== ========== ============ ============== ============== ======
+RTL    1    200        200          0              0              0
+RTL    2    200        200          0              0              0
+Row 31 1    300        300          36             36             0
+Row 31 2    300        300          33             33             0
+====== ==== ========== ============ ============== ============== ======
 
 9 Cover points
 ==============
@@ -1042,8 +1142,8 @@ dropped when its line is granted again, so an apply never finds E, O or M.
 ==========
 
 The make targets are listed below. The CI script (``.ci/run``) runs ``make
-lint``, ``make test`` and ``make elab`` from a clean clone, and the Murphi
-models run outside CI.
+lint``, ``make test``, ``make elab`` and ``make mutants`` from a clean clone
+and prints the time each one took. The Murphi models run outside CI.
 
 ================== ============================================================
 Target             Runs
@@ -1057,10 +1157,14 @@ Target             Runs
                    ``dv/tests/known_failures.txt``
 ``make elab``      Yosys reads the default and formal builds and fails on any
                    latch, combinational loop, undriven or multiply driven net
+``make mutants``   Applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+                   the tree and runs its test (section 11.5). Fails when a row
+                   differs from its recorded result
 ``make model``     The four Murphi runs of section 5 with rumur, outside CI
 ``make formal``    The SymbiYosys jobs of section 6 one after another, outside
                    CI, then one result line per property. Fails unless every
-                   property is proved
+                   property is proved. ``make formal-book`` runs the two jobs
+                   of section 11.5.1 in the same way
 ``make coverage``  The test lists of ``make test`` on coverage builds (line,
                    branch and covergroup points), outside CI. It prints the RTL
                    line and branch figures and the cover points hit and missed,
@@ -1076,11 +1180,45 @@ Target             Runs
 ``make gls``       The reset and read tests of ``dv/gls`` on the layout
                    netlist of ``make synth`` in Icarus, outside CI
                    (section 11.6)
-``make eqy``       Applies each mutant row of ``dv/formal/eqy/rows.list`` to
-                   a copy of the RTL and proves its unit equivalent to the
-                   unit of the sources with eqy, at the parameters of every
-                   shipped build, outside CI. Fails unless every proof passes
+``make eqy``       Proves a planted control different, then applies each
+                   mutant row of ``dv/formal/eqy/rows.list`` to a copy of the
+                   RTL and proves its unit equivalent to the unit of the
+                   sources with eqy (sby strategy), at the parameters of
+                   every shipped build, outside CI. Fails unless the control
+                   fails and every proof passes
+``make miter``     Reset-convergence proofs of the mutant rows of
+                   ``dv/formal/miter/rows.list`` (section 11.5), outside CI.
+                   Fails unless every row is proved and every control line
+                   is told apart
 ================== ============================================================
+
+The test lists are read by ``dv/tb/run_tests.sh`` and run as listed below.
+
+============================ ================ ===============================================
+List                         Target           Tests
+============================ ================ ===============================================
+``dv/tb/tests.list``         ``make test``    Directed tests of one cache, review findings,
+                                              Murphi counterexamples
+``dv/ref/tests.list``        ``make test``    System tests against the reference model,
+                                              performance figures
+``dv/tests/param.list``      ``make test``    Random tests and parameter tests at the
+                                              parameter ends, snoop bound and message passing
+                                              at the MSHR and IQ_DEPTH ends
+``dv/tests/maint.list``      ``make test``    CLEAN and INVAL, error capture, LR hold, aged
+                                              install, APB after reset, RAM tiles on one and
+                                              sets64
+``dv/tests/fence.list``      ``make test``    Message passing and loaded queues
+``dv/tests/reset.list``      ``make test``    Reset with busy queues, hits beside misses
+``dv/tests/review.list``     ``make test``    Clean victims under SnpShared, an Upgrade from
+                                              O followed by an eviction
+``dv/tests/mshr_wait.list``  ``make test``    Hits while a request waits for a free MSHR, a
+                                              LOAD behind the Upgrade of an LR
+``dv/tests/rand_long.list``  ``make regress`` Long seeds of the random tests
+``dv/tests/maint_long.list`` ``make regress`` Long seeds of maint_rand, maint_queued and
+                                              maint_cross, ram_tiles on large and sets4k
+``dv/tests/fence_long.list`` ``make regress`` 10,000 iterations of the message-passing tests,
+                                              long seeds of the loaded-queue mode
+============================ ================ ===============================================
 
 The random tests of several caches run in both places, as listed below
 (``dv/tests/param.list``, ``dv/ref/tests.list`` and
@@ -1097,11 +1235,114 @@ rand_2c small   seeds 1 and 2    seeds 101 to 120
 rand_2c large   seeds 1 and 2    seeds 101 to 115
 rand_2c sets4k  seeds 1 and 2    seeds 101 to 120
 rand_2c tiny    seeds 1 and 2    seeds 101 to 120
+rand_2c two     seed 1           seeds 101 to 105
+rand_2c iq1     seeds 1 and 2    seeds 101 to 105
 ======= ======= ================ ============================================
 
 A failing regression seed is listed in ``dv/tests/known_failures.txt`` as
 ``<build>/<test>/<seed>`` until its cause is fixed, so that one seed does
 not hide failures of the other seeds of the same test.
+
+10.1 Build and run time
+-----------------------
+
+Verilator writes each testbench configuration as one C++ file per split of
+the model (``--output-groups 0``), and the files are compiled by a sub-make
+that shares the jobserver of ``make -j``. ``make test`` therefore runs at
+most NPROC compile jobs over all nine builds, and the builds that finish
+last get the processors the others have left idle. A configuration built on
+its own compiles with BUILD_JOBS jobs, NPROC by default.
+
+The compiler runs through ccache when it is installed, and ``.ci/run``
+installs the Debian package when it is missing. The cache is kept in
+``build/ccache`` (CCACHE_DIR) and hashes paths below the tree relative to
+the tree (CCACHE_BASEDIR, no hash of the working folder), so a copy of the
+tree in another folder finds the objects of the original. The Verilator
+run-time objects and the reference model are the same in every
+configuration and are compiled once. A clean clone starts with an empty
+cache, so the cache saves little in ``make test`` and most in ``make
+mutants``.
+
+A mutant changes one line of one module, and the C++ of its copy keeps the
+file names of the unmutated build. Only the files that hold the changed
+logic differ, as long as the class headers stay the same, because every
+file includes them through the precompiled header. Verilator's DFG
+optimizer numbers its temporaries across the whole model, so with DFG on,
+15 of the first 38 rows of the mutant table changed a header and had to be
+compiled in full. The testbench is built with ``-fno-dfg``, and 2 of the
+first 31 rows then change a header, because the mutant removes or adds a
+variable of the model. The other 29 rows change 1 to 8 of the 68 to 116
+C++ files. DFG off costs about a tenth of the simulation speed (five tests
+of build one, three times each, 7.1 s of processor time against 6.3 s).
+
+``make mutants`` first builds the unmutated configurations of its rows,
+which costs nothing after ``make test`` and fills the cache otherwise. For
+each row's test on seed 1 it takes the processor time, the cycles run and
+the cycle watchdog of the unmutated build from the run of ``make test``, or
+runs the test when ``make test`` did not. Every test prints its cycle count
+and watchdog limit at its end. A mutant run is limited to three times the
+processor time that the unmutated build takes to simulate up to the
+watchdog, and to at least 60 s. A run that stays within its watchdog stays
+within this limit on a machine of any load, so the limit stops only a run
+that no longer advances the simulation. The wall clock stops a run at ten
+times its processor-time limit. A run stopped by either limit fails the
+target, as does a row whose test fails on the unmutated build. The rows run
+longest test first, MUTANT_JOBS (NPROC) at a time, each build on one job.
+
+The figures below were measured on the 8-core machine while other builds
+and a synthesis run shared it, at a load average of 5 to 20. Wall times
+are therefore long against processor times. "Before" is the flow of commit
+23b172d (DFG on, C++ grouped into one file per optimization level, mutant
+copies compiled at -O0), "after" the flow of this revision. Each figure
+gives wall time, then processor time where it was measured.
+
+============================== ============================================ ============== ==============
+Measurement                    Measured with                                Before         After
+============================== ============================================ ============== ==============
+Build one, empty cache         ``make NPROC=2 build/tb/one/Vjl2_tb_top``    277 s, 286 s   246 s, 315 s
+Build sets64, empty cache      ``make build/tb/sets64/Vjl2_tb_top``         749 s, 842 s   not measured
+Mutant row 4 build (one)       ``dv/mutants/run.sh 4``, cache from one      290 s, 157 s   44 s
+Mutant rows 37 and 42 builds   ``dv/mutants/run.sh 4 37 42``                not measured   99 s, 98 s
+Whole run of rows 4, 37, 42    ``dv/mutants/run.sh 4 37 42``, two jobs      not measured   176 s, 147 s
+Cache hits of that run         ``ccache -s``                                none           291 of 300
+fence_mp on two, seed 1        reference run of ``dv/mutants/run.sh 31``    not measured   44 s, 28 s
+Mutant row 29 build (two)      ``dv/mutants/run.sh 4 29``                   not measured   90 s
+Mutant row 29 run              ``dv/mutants/run.sh 4 29``, limit 507 s      not measured   36 s, 34 s
+``make lint``                  ``make lint``                                not measured   44 s, 35 s
+``make elab``                  ``make elab``                                not measured   28 s, 24 s
+157 tests of one, two, small,  ``dv/tb/run_tests.sh`` with TEST_JOBS=2      not measured   158 s, 208 s
+tiny
+============================== ============================================ ============== ==============
+
+The run of rows 4, 37 and 42 includes the rebuild of build one after a
+change of the tests, all from the cache. Row 29 (fence_mp_nofence on two)
+ran 234,000 of its 1,200,000 watchdog cycles and was killed by one failed
+check. With MUTANT_CPU_MARGIN=0 and MUTANT_CPU_MIN=2, ``dv/mutants/run.sh
+29`` stopped the same run at 3 s of processor time, reported the row as
+cpu-limit and failed. The 157 test runs used build one
+without DFG and the builds two, small and tiny with DFG on. With DFG on, the same row 4 built
+in 50 s (46 s of processor time, 66 of 70 compiles from the cache), of
+which Verilator itself took 22 s. Verilator's own run takes 16 to 21 s of
+processor time for build one and about 50 s for four and sets64, so it is
+the larger part of a mutant build with a warm cache.
+
+The whole ``.ci/run`` was not run for these figures, and the figures
+below are estimated for an idle 8-core machine. The nine builds of ``make
+test`` hold about 400 MB of C++, which is about 4,100 s of processor time at
+the rate of build one, or about 9 minutes on 8 jobs. Before, each build
+compiled one large file per optimization level, so the largest build
+(sets64, 68 MB, 749 s on a loaded machine) bounded the phase at about 10
+minutes. The 201 test runs
+take an estimated 600 s of processor time (208 s for the 157 runs
+measured), about 1.5 minutes. ``make lint`` and ``make elab`` take about 1
+minute together. With a warm cache a mutant row takes about 45 s of
+processor time on build one and up to about 120 s on sets64, against 157 s
+on build one for a full build at -O0 before. With a few rows that change a
+header and are compiled in full, the 60 rows of the table take about 10
+minutes against about 23 minutes. The whole ``.ci/run`` is estimated at
+about 22 minutes, against 35 to 50 minutes for earlier runs of the previous
+flow. Lint, test and elab stay at about 11 minutes, above the aim of ten
+minutes.
 
 11 Results
 ==========
@@ -1243,8 +1484,9 @@ cg_inv_queue full x marked            A full queue with a marked entry needs the
 --------------------
 
 The snoop bound and the message-passing test were also run at the ends of
-MSHRS and IQ_DEPTH, seed 1, with the figures below. The current fence_mp
-was not run on sets4k here.
+MSHRS and IQ_DEPTH, seed 1, with the figures below. The rows for large
+were run on the RTL of commit 58e2d10, the row for sets4k on that of
+commit 23b172d, and the others on earlier RTL.
 
 =========== ====== ============================================ =================
 Test        Build  Figure                                       Target
@@ -1253,8 +1495,12 @@ snoop_bound small  8 cycles at most over 96 snoops, 4 of 4      20 at most
                    MSHRs busy
 snoop_bound large  9 cycles at most over 96 snoops, 32 of 32    20 at most
                    MSHRs busy
+fence_mp    large  2000 iterations, 723 FENCEs with a queued,   none allowed
+                   no reordering (32 MSHRs)
 fence_mp    small  2000 iterations, no reordering (IQ_DEPTH 0)  none allowed
 fence_mp    iq1    2000 iterations, no reordering (IQ_DEPTH 1)  none allowed
+fence_mp    sets4k 2000 iterations, 740 FENCEs with a queued,   none allowed
+                   no reordering (IQ_DEPTH 4, 4 MSHRs)
 =========== ====== ============================================ =================
 
 The parameter tests of section 8 passed on one, small, large, sets64 and
@@ -1312,6 +1558,12 @@ two    maint_cross  3 to 5                           3      0
 large  ram_tiles    1                                1      0
 ====== ============ ================================ ====== ======
 
+The entries added to the regression lists later were run on their own on
+the RTL of commit 23b172d with the testbench builds of ``make test``:
+rand_2c seeds 101 to 105 at 3,000 operations on two and on iq1 (10 runs,
+all passed) and ram_tiles on sets4k (passed, 16,384 lines written and read
+back). ram_tiles on large passed again on that RTL.
+
 11.5 Mutants
 ------------
 
@@ -1322,10 +1574,11 @@ catch it and the recorded result. Rows 1 to 30 were drawn once by
 up were placed by hand, each to show that a named test catches a fault in
 the logic it targets. ``make mutants`` runs in CI. It applies every row to a
 copy of the tree under ``build/mutants``, builds the configuration of the
-row's test with the C++ unoptimized, and runs the test on seed 1. A failing
-test, assertion or cycle watchdog is a kill. The target fails when a row
-differs from its recorded result, cannot be applied, does not build or hits
-the wall-clock limit. Rows 3 and 14 lost their lines when the victim-buffer
+row's test with the flags of ``make test`` through the compiler cache
+(section 10.1), and runs the test on seed 1. A failing test, assertion or
+cycle watchdog is a kill. The target fails when a row differs from its
+recorded result, cannot be applied, does not build or hits its time limit,
+and when the row's test fails on the unmutated build. Rows 3 and 14 lost their lines when the victim-buffer
 pick moved into ``jl2_rr_pick`` and the P2 victim validity moved to the
 PLRU, so they keep the result "gone" and are not run. Rows 39 and 40 lost
 theirs when the 64-cycle count of the LR hold left ``jl2_req_book``. Each
@@ -1333,47 +1586,137 @@ MSHR opened by an LR counts its own hold from the same install, so the count
 of the book never ended a hold that was still running. Rows 60 and 61 were
 added for err_upg_lost and lr_hold_merged.
 
-A survivor that no test from the specification can catch is given to
-``make eqy`` (``dv/formal/eqy/``), listed in ``dv/formal/eqy/rows.list``
-with the unit that holds its line. The target applies the row to a copy of
-``rtl/``, elaborates ``jl2_top`` with the parameters of each shipped build
-(default, small, large, layout and formal) and proves with eqy that the
-unit below it equals the same unit of the sources, with the RAM macros as
-black boxes. A row counts as equivalent only when eqy ends with PASS in all
-five builds. Rows recorded as "equivalent" are not run by ``make mutants``.
+A survivor that no test from the specification can catch is given to one
+of three proofs, each outside CI and each on one solver process. Rows
+recorded as "equivalent" are not run by ``make mutants``.
+
+``make eqy`` (``dv/formal/eqy/``) takes the rows of
+``dv/formal/eqy/rows.list``, each with the unit that holds its line. It
+applies the row to a copy of ``rtl/``, elaborates ``jl2_top`` with the
+parameters of each shipped build (default, small, large, layout and formal)
+and proves with eqy that the unit below it equals the same unit of the
+sources, with the RAM macros as black boxes. A row counts as equivalent
+only when eqy ends with PASS in all five builds. The partitions are proved
+with the sby strategy (smtbmc with yices, k-induction to depth 10). The sat
+strategy of the installed eqy is not used, because it passes every
+partition that holds a register of the gate copy, whatever the register
+computes. Its script asks the solver for an undefined initial state and
+for a defined ``$anyinit`` value at once, which no model satisfies, so no
+counterexample can exist. A register that loads the inverse of its input
+passes under it. Every run of ``make eqy`` therefore proves that planted
+control first and stops unless eqy reports the difference. Rows 24 and 26
+had been recorded as equivalent from sat-strategy runs, and the earlier
+proofs quoted for rows 19 and 47 came from the same flow, so none of them
+stands. The list holds no row at present.
+
+``make miter`` (``dv/formal/miter/``) proves rows whose change the design
+overwrites soon after reset, such as a reset value. Each line of
+``dv/formal/miter/rows.list`` names the row, the unit, a cycle k and the
+builds. The target applies the row to a copy, flattens the unit of the
+sources and of the copy with the behavioural RAM models, and builds a Yosys
+miter of the two with shared inputs. yosys-smtbmc with bitwuzla then
+checks that every output agrees in cycles 0 to k and every register, memory
+words included, agrees in cycle k. Registers without a load are removed by
+the optimizer before the check, which they cannot affect. Yices was
+dropped for this job because it passed 4 GB on the miter of ``jl2_top``. Both copies start from the same arbitrary power-up state,
+with ``rst_n`` low in cycle 0 and high from cycle 1 on. The two copies are
+the same deterministic machine apart from the row and see the same inputs,
+so registers that agree in cycle k agree in every later cycle and no input
+sequence can tell them apart. A later reset is a case of the same check.
+The bounded check is therefore a complete proof. A control line marked
+"differs" must fail, which shows that the check can fail.
+
+``make formal-book`` proves row 23 through an invariant of the whole
+design, with ``jl2_top`` of the formal build and every input free (section
+11.5.1).
 
 Rows 80 to 82 break the logic that the reset and miss tests of section 8
 target. Row 80 sends CompAck before the merged requests of a miss are
 performed, row 81 parks every request to a line without an MSHR while any
 MSHR is open, and row 82 keeps MSHR entries valid through reset.
 
+Rows 90 to 97 break logic that the maintenance, LR and snoop tests target
+and that no earlier row reached. Row 90 sends the Writeback data of a CLEAN
+or INVAL in state I when a SnpShared has left the line in O, so the home
+drops the dirty data. Row 91 lets a request pass an open CLEAN MSHR of its
+line. Row 92 is the same change run against maint_pinned, and row 95 the
+same change run against maint_pinned_install. Row 93 ends the CompAck hold
+of an LR in the MSHR at once, and row 94 ends it only when the reservation
+is used or cleared. Row 96 lets every install, not only an aged one, win P0
+over a waiting snoop op. Row 97 lets a request pass the pin of an earlier
+CLEAN whose data waits for a credit. Row 47 now names maint_pinned_install.
+
+In rows 90, 91, 94, 95 and 97 a bound checker stops the run before the
+test's own check (``jl2_top_chk`` on Writeback data in state I from a dirty
+line, on a missing CompAck and on a second request of a line, and
+``jl2_mshr_chk`` on two MSHRs of one line). Run again with
+``+verilator+error+limit+1000``, the tests report their own checks.
+maint_cross reports "memory is not the last write" after every SnpShared
+crossing held at the home. maint_pinned_miss reports "requests while the
+CLEAN is open" and "request before the Writeback data was done", and
+maint_pinned_install reports the latter for every LOAD and STORE issued
+from 6 cycles before the WbAck reached the cache to the cycle it did.
+lr_hold_expire sees no CompAck of its line within 400 cycles of the fill,
+and maint_pinned reports "2 requests while the CLEAN data is pinned" in its
+round of a CLEAN after a store. Row 93 fails lr_hold_expire with the
+CompAck 9 cycles after the fill, against 64 to 88. Rows 47, 92 and 96
+survive (see the survivors below).
+
+Row 100 turns every valid victim entry that a SnpShared hits into O, clean
+ones included (review row R11). It was run on its own with the steps of
+``dv/mutants/run.sh`` and is killed by review_victim_snp_shared, which finds
+the E victim in O after the snoop.
+
 The results below come from the last run of ``make mutants``, except rows
-19, 21, 23, 24, 26 and 80 to 82, which were run afterwards on their own
-with ``dv/mutants/run.sh`` against the tests now in their rows, or proved
-by ``make eqy``, and rows 10, 15, 25, 41, 44, 47, 60 and 61, which
-were run one or two at a time with ``dv/mutants/run.sh`` against the
-maintenance tests of this revision. Rows 10, 15, 25 and 41 were run on the
-design with the error answers of parked requests, against err_mshr_targets,
-which now names them.
+19, 21, 26, 29, 31 and 80 to 82, which were run afterwards on their own
+with ``dv/mutants/run.sh`` against the tests now in their rows (row 26
+keeps the survival it showed there before its withdrawn proof), rows 23 and
+24, which were proved by ``make formal-book`` and ``make miter``, and rows
+10, 15, 25, 41, 44, 47, 60 and 61, which were run one or two at a time with
+``dv/mutants/run.sh`` against the maintenance tests of this revision. Rows
+10, 15, 25 and 41 were run on the design with the error answers of parked
+requests, against err_mshr_targets, which now names them. Rows 47 and 90 to
+97 were run one at a time with
+``dv/mutants/run.sh``, rows 47 and 90 to 94 on the RTL of commit 23b172d
+and rows 95 to 97 on the RTL of commit 58e2d10.
 
 ========== ===== ===================================================================
 Result     Rows  Row numbers
 ========== ===== ===================================================================
-Killed     45    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 30, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82
-Equivalent 2     24, 26
-Survived   6     19, 21, 23, 29, 31, 47
+Killed     54    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 20, 22, 25, 27, 28, 29, 30, 31, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82, 90, 91, 93, 94, 95, 97, 100
+Equivalent 2     23, 24
+Survived   6     19, 21, 26, 47, 92, 96
 Gone       4     3, 14, 39, 40
 ========== ===== ===================================================================
 
-The rows proved equivalent by ``make eqy`` are listed below. Each keeps the
-test it was last run against, which it survives.
+Rows 29 and 31 target the invalidation queue and were run on build two,
+seed 1, against tests that need an entry to stay queued, each on a copy
+with the row applied. Row 29 makes the queue age downward, so every entry
+is promoted above core requests almost at once. It is killed by
+fence_mp_nofence, which saw no reordering in 2000 iterations (0 loads of a
+with a queued, against 413 reorderings and 491 such loads on the unchanged
+design), and also by rand_2c ``+IQ_LOAD``, whose queues peaked at 7 of 8
+with 0 stale reads (8 of 8 and 230 stale reads unchanged). Row 31, a FENCE
+that does not wait for its marked entries, survives fence_mp and is killed
+by fence_snoop, where 36 of 300 FENCEs accepted with a queued answered
+before the line-loss notice of a (section 8.1).
 
-====== =============== ==================================================
-Row    Unit            Change
-====== =============== ==================================================
-24     jl2_core_if     Reset value of a response-slot flag
-26     jl2_plru        Direction of the PLRU reset walk
-====== =============== ==================================================
+The rows proved equivalent are listed below with the proof that holds
+them. Each keeps the test it was last run against, which it survives. The
+times were measured on the 8-core host at load averages of 13 to 17.
+
+====== ================================ ===================== ======= ===========
+Row    Change                           Proof                 Build   Time
+====== ================================ ===================== ======= ===========
+23     The retire of an MSHR sets its   ``make formal-book``, formal  47 s (ind),
+       CLEAN flag in ``jl2_req_book``   invariant by                  195 s (pdr)
+       instead of clearing it           k-induction (depth
+                                        12) and by abc pdr
+24     Reset value of a response-slot   ``make miter``,       formal  70 s
+       flag of ``jl2_core_if``          ``jl2_top``, k = 2            (solver),
+                                                                      4 min in
+                                                                      all
+====== ================================ ===================== ======= ===========
 
 The survivors are explained below. They stand in the known issues of the
 README until they have a test or a proof.
@@ -1381,11 +1724,17 @@ README until they have a test or a proof.
 ====== ======================================================================
 Row    Reason it survives
 ====== ======================================================================
-19     Reset value of a replay-queue flag. It survives ``reset_busy``,
-       ``reset_status``, ``reset_mid`` and ``reset_first``. eqy proved
-       ``jl2_replay_q`` with the row equal to the unit without it in the
-       builds default, small and large, but the unit has changed since and
-       the proof has not been run on it again.
+19     The clear of the early-wake flag of the replay queue (line 371) is
+       made a set, not its reset value (the reset line has aligned spaces
+       and never matches the row). From the first cycle after reset the
+       flag stays set, so a request that waits for a free MSHR is always
+       woken and reissues while no MSHR is free, taking P0 cycles from the
+       core. It survives ``reset_busy``, ``reset_status``, ``reset_mid`` and
+       ``reset_first``. A hit stream while all MSHRs are busy and a miss
+       waits for one would show the lost P0 cycles. The earlier eqy proof
+       came from the sat strategy and does not stand. A Yosys BMC of the
+       eqy partition of ``early_reg`` shows the flag of the two copies
+       apart from the second cycle after reset.
 21     The MSHR drain flag is ORed over all entries. It survives
        ``hit_beside_miss`` (hits beside an LR hold, a pending CLEAN and a
        drain, with the same latencies as the unchanged design) and
@@ -1395,30 +1744,83 @@ Row    Reason it survives
        ``rand_2c +IQ_LOAD``, which is a listed known failure for the same
        reason (the queue is not filled). eqy cannot prove it at the unit,
        because ``lk_drain`` is an output of ``jl2_mshr``.
-23     Reset value of the CLEAN flag of each MSHR. It survives
-       ``reset_busy``, ``reset_status``, ``compack_targets``, ``reset_mid``
-       and ``reset_first``. eqy finds the unit different only at its
-       ``lookup_clean`` output, which is read together with an MSHR line
-       match. Whether every MSHR that can match has been allocated since
-       reset is a property of the whole design, which eqy does not prove.
-29     The invalidation queue ages downward, so entries are promoted almost
-       at once. Only the time an entry stays queued changes, and rand_2c on
-       tiny does not measure it. fence_mp_nofence, which needs an entry to
-       stay queued, has not been run against this row.
-31     A FENCE that does not wait for its marked entries. The marked entries
-       are applied in the idle slots while the FENCE waits for the earlier
-       hits to respond, even with seven entries queued (section 8.1), so
-       the wait is not seen at the ports.
-47     A request that meets a line pinned by an earlier CLEAN.
-       maint_pinned_miss sends a LOAD or STORE after a SnpInv or SnpShared
-       has crossed the CLEAN, so the tags no longer hold the line in M and
-       only the open CLEAN MSHR can hold the request back. With the row
-       applied the run is the same to the cycle. eqy proved
-       ``jl2_req_decide`` with the row equal to the unchanged module at its
-       own ports (606 of 606 partitions) before the error-answer change of
-       the same module. The proof has not been repeated on the current
-       module or by ``make eqy``.
+26     The PLRU clearing walk counts down. From set 0 it steps to the last
+       set, which ends the walk, so only the first and last sets are
+       cleared and the other PLRU rows keep their power-up contents, while
+       section 11 of the architecture clears the whole array. The victim of
+       a full set then depends on those contents. With two sets (the formal
+       build) the walk is unchanged. No test compares the victim way after
+       reset with a PLRU that starts cleared. The earlier eqy proof came
+       from the sat strategy and does not stand. With the sby strategy
+       (``dv/formal/eqy/run.sh 26``, 34 minutes for the five builds) every
+       partition of ``jl2_plru`` but ``walk_set_reg`` was proved in the
+       builds default, small, large and layout, and ``walk_set_reg`` failed
+       in each. The formal build passed.
+47     A request that meets a line pinned by an earlier CLEAN. The row
+       survives maint_pinned_miss and maint_pinned_install, which sweeps
+       the request across the install of the CLEAN. With the row applied
+       a LOAD or STORE that hits the line and reaches the pipeline in the
+       one cycle in which the CLEAN's install is written is answered at
+       once, instead of after the Writeback data has left. The interface
+       specification allows both, because the pin lasts from the Writeback
+       until the WbAck (section 6.3) and only a miss must wait for the
+       victim entry, so no test of the specification can catch the row. A
+       test of the pipeline timing of the architecture specification
+       could. The eqy result recorded earlier for this row is withdrawn,
+       because inputs are known for which the module outputs differ.
+92     The change of row 91 run against maint_pinned. There the line is
+       still M and pinned in the tags when the second op arrives, and the
+       pin holds the op, so the run does not change. The same change is
+       killed by maint_pinned_miss (row 91) and maint_pinned_install
+       (row 95), and row 97, which breaks the pin itself, is killed by
+       maint_pinned.
+96     Every install wins P0 over a waiting snoop op. On large the largest
+       service time of snoop_bound rises from 9 to 14 cycles and that of
+       install_age is 10 cycles, both within the bound of 20. Grant data
+       arrives at one beat per cycle and two beats per line, so fills
+       reach the cache at most one line every other cycle, and a snoop op
+       waits behind a short run of installs. A stimulus that keeps a snoop
+       op behind enough installs to pass 20 cycles is not known.
 ====== ======================================================================
+
+11.5.1 CLEAN flag of row 23
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Row 23 makes the retire of MSHR m set ``clean_reg[m]`` of ``jl2_req_book``
+instead of clearing it. It is not a reset value, and the flag differs again
+after every retire, so reset convergence does not apply. The flag is read
+only as ``lookup_clean`` at the index of the MSHR line match, and
+``jl2_req_lookup`` passes it on as ``lk_clean`` only when the match comes
+from the MSHR file, because an allocation at P3 forwards its own flag. The
+MSHR file matches only entries whose ``valid_vec`` bit is set, and every
+allocation writes the flag in both copies. The row is therefore never seen
+if no valid entry has been retired since its allocation. If that holds in
+every reachable state, the two copies keep equal registers apart from the
+flags of entries that are not valid, which are never read, so they cannot
+be told apart.
+
+The bound checker ``dv/checkers/jl2_req_book_chk.sv`` keeps one bit per
+MSHR, set by an allocation and cleared by a retire in the order of the
+book (allocation last), and states the three properties below. ``make
+formal-book`` proves them on ``jl2_top`` of the formal build with every
+input free, so no rule of the environment is assumed, by k-induction
+(``book_ind``) and by abc pdr (``book_pdr``). The testbench checks
+a_valid_live in every build.
+
+============== ===========================================================
+Property       Statement
+============== ===========================================================
+a_alloc_free   An allocation names an MSHR that is neither valid nor busy
+a_retire_clear A retire names an MSHR that is no longer valid
+a_valid_live   Every valid MSHR has been allocated since its last retire
+============== ===========================================================
+
+Both jobs were also run on a copy in which an MSHR in the retire phase
+stays valid at its retire (line 372 of ``jl2_mshr_entry.v``, ``if
+(retire_hit)`` made ``if (1'b0)``). There the base case found no failure
+to depth 12 and the induction failed at a_retire_clear. A BMC of the
+same copy to depth 24 failed a_retire_clear in step 23 (166 s), and its
+pdr job ended without a result at its 1,200 s limit.
 
 11.6 Gate-level tests
 ---------------------
