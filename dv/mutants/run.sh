@@ -11,7 +11,8 @@
 # has no recorded result. Rows recorded as survived are reported and do not
 # fail the run, because each stands in the known-issues list of the README.
 # Rows recorded as gone lost their line in a later change of the design, and
-# rows recorded as equivalent are proved by make eqy, so neither is run.
+# rows recorded as equivalent are proved by make eqy, make miter or make
+# formal-book, so neither is run.
 set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
@@ -63,6 +64,7 @@ fi
 # of one cycle and the cycle watchdog of the test. A run of make test newer
 # than the build is taken as it is.
 ref=$out/ref
+rm -rf "$ref"
 mkdir -p "$ref"
 : > "$ref/missing.list"
 for pair in $(for id in "${ids[@]}"; do echo "${config_of[$id]}/${test_of[$id]}"; done | sort -u); do
@@ -177,7 +179,7 @@ for id in "${ids[@]}"; do
   echo "$cpu $id $config $test $limit $((limit * wall_factor))" >> "$out/jobs"
 done
 sort -k1,1nr "$out/jobs" | cut -d' ' -f2- |
-  xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one "$table" "$out"
+  xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one "$table" "$out"
 
 # ============================================================================
 # Summary against the recorded results
@@ -210,7 +212,7 @@ for id in "${ids[@]}"; do
       ;;
     *)
       bad=$((bad + 1))
-      echo "mutant $id: $seen ($where, $test), not run"
+      echo "mutant $id: $seen ($where, $test), no result"
       ;;
   esac
 done
