@@ -1603,6 +1603,13 @@ sets4k rand_2c 301 to 320   20     0
 tiny   rand_2c 301 to 320   20     0
 ====== ======= ============ ====== ======
 
+Of ``dv/tests/fence_long.list`` only the first two lines ran, on the RTL
+of commit 58e2d10 built without C++ optimization: fence_mp and
+fence_mp_nofence seed 101 with 10,000 iterations on two both passed
+(fence_mp 0 reorderings, fence_mp_nofence 4,057 reorderings, about 2,000 s
+each). The iq1 lines were stopped unfinished and the other lines were not
+run.
+
 11.5 Mutants
 ------------
 
