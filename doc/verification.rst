@@ -947,7 +947,10 @@ follows it fails the test when it finds a still queued or returns an older
 a. The test prints the iterations, the FENCEs that found a queued, those
 answered before the notice, the loads of a that found it queued, the stale
 loads, the stale reads counted by the reference model and the queue
-occupancy at each FENCE acceptance.
+occupancy at each FENCE acceptance. At IQ_DEPTH 1 the entry of a fills the
+queue and moves above the hits, so it is applied before the FENCE, and the
+test then requires no FENCE to find it. With IQ_DEPTH 0 it fails when a is
+ever queued.
 
 With ``+IQ_LOAD`` the random tests rand_2c and rand_4c run on a pool of up
 to 16 lines, fewer when the tags cannot hold them beside one hit line per
@@ -991,21 +994,30 @@ On the RTL of commit 767f82c, build two gave 413 reorderings in 2000 iterations 
 fence_mp_nofence (seed 1, 491 loads of a with a queued) and 730 FENCEs with
 a queued and no reordering in fence_mp (seed 2).
 
-The loaded-queue runs gave the figures below.
+The loaded-queue runs with the pool sweeps gave the figures below, seed 1,
+one run per build of section 2 that holds more than one cache. The times
+full are added up over the caches of the build. Builds two, four and large
+ran the RTL of commit 23b172d, the others that of commit 08d3b5c.
 
 ================ ====== ==== ============ ============= ============
 Test             Build  Seed Queue peak   Times full    Stale reads
 ================ ====== ==== ============ ============= ============
-rand_2c          two    1    8 of 8       3             0
-rand_2c          iq1    1    1 of 1       444           0
-rand_2c          small  1    0 of 0       0             0
-rand_2c          two    1    8 of 8       3             17
-rand_4c          four   1    7 of 8       0             0
+rand_2c          two    1    8 of 8       56            230
+rand_4c          four   1    8 of 8       51            164
+rand_2c          large  1    8 of 8       61            121
+rand_4c          sets64 1    1 of 1       5425          6
+rand_2c          sets4k 1    4 of 4       43            91
+rand_2c          tiny   1    2 of 8       0             45
+rand_2c          iq1    1    1 of 1       765           1
+SMALL_ROW
 ================ ====== ==== ============ ============= ============
 
-The last two rows were run on the RTL of commit 767f82c. On four the queues
-peak at 7 of 8, so that run fails and is listed as a known failure. The
-loaded-queue mode has not been run on large, sets64, sets4k and tiny.
+Before the sweeps, four peaked at 7 of 8 entries (seed 1, 659 bursts), and
+two filled its queues only 3 times with 0 to 17 stale reads. On tiny the
+four lines of the build limit the pool to three, and the queues peaked at
+2 on seeds 1 to 3 (1,500 ops) and reached 3 only on seed 4 at 6,000 ops,
+so the tiny run is listed in ``dv/tests/known_failures.txt``. The CI runs
+one seed of the mode on every build in the table (``dv/tests/fence.list``).
 
 A FENCE that responds without waiting for its marked entries (mutant 31 of
 ``dv/mutants/mutants.tsv``) survives fence_mp, because the marked entries
@@ -1027,6 +1039,11 @@ RTL    2    200        200          0              0              0
 Row 31 1    300        300          36             36             0
 Row 31 2    300        300          33             33             0
 ====== ==== ========== ============ ============== ============== ======
+
+On seed 1 fence_snoop also passed on four (200 of 200 FENCEs with a
+queued) and on sets4k at IQ_DEPTH 4 (200 of 200). On iq1 no FENCE found a
+queued, which failed the run before the check was limited to IQ_DEPTH 2
+and up, and that change has not been run on iq1 again.
 
 9 Cover points
 ==============

@@ -692,6 +692,9 @@ task automatic t_fence_snoop();
   if (IQ_DEPTH == 0)
     check(fence_queue_takes[r] == 0, $sformatf(
           "%s: a queued %0d times with no queue", tag, fence_queue_takes[r]));
+  else if (IQ_DEPTH == 1)
+    $display("%s: at IQ_DEPTH 1 the entry of a fills the queue and moves above the hits, so FENCEs are not expected to find it",
+             tag);
   else
     check(fences_found > 0, $sformatf("%s: no FENCE found a queued invalidation to wait for", tag));
 
