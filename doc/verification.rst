@@ -1038,7 +1038,12 @@ RTL    1    200        200          0              0              0
 RTL    2    200        200          0              0              0
 Row 31 1    300        300          36             36             0
 Row 31 2    300        300          33             33             0
+Row 31 1    200        200          23             23             0
 ====== ==== ========== ============ ============== ============== ======
+
+The last row is the run of ``dv/mutants/run.sh 31`` on the RTL of commit
+08d3b5c, the others were made by hand on copies of the RTL of commit
+23b172d.
 
 On seed 1 fence_snoop also passed on four (200 of 200 FENCEs with a
 queued) and on sets4k at IQ_DEPTH 4 (200 of 200). On iq1 no FENCE found a
@@ -1426,8 +1431,9 @@ with a queued, against 413 reorderings and 491 such loads on the unchanged
 design), and also by rand_2c ``+IQ_LOAD``, whose queues peaked at 7 of 8
 with 0 stale reads (8 of 8 and 230 stale reads unchanged). Row 31, a FENCE
 that does not wait for its marked entries, survives fence_mp and is killed
-by fence_snoop, where 36 of 300 FENCEs accepted with a queued answered
-before the line-loss notice of a (section 8.1).
+by fence_snoop, where 23 of 200 FENCEs accepted with a queued answered
+before the line-loss notice of a in the run of ``dv/mutants/run.sh 31``
+(section 8.1).
 
 The rows proved equivalent by ``make eqy`` are listed below. Each keeps the
 test it was last run against, which it survives.
