@@ -1427,7 +1427,8 @@ Gone       4     3, 14, 39, 40
 
 Rows 29 and 31 target the invalidation queue and were run on build two,
 seed 1, against tests that need an entry to stay queued, each on a copy
-with the row applied. Row 29 makes the queue age downward, so every entry
+with the row applied, by hand on the RTL of commit 23b172d and by
+``dv/mutants/run.sh`` on that of commit 08d3b5c with the same outcome. Row 29 makes the queue age downward, so every entry
 is promoted above core requests almost at once. It is killed by
 fence_mp_nofence, which saw no reordering in 2000 iterations (0 loads of a
 with a queued, against 413 reorderings and 491 such loads on the unchanged
