@@ -479,11 +479,21 @@ static const char *must_see(const rd_t *r, const wrec_t *x) {
   return NULL;
 }
 
+// Write i of word w is followed by a write of another cache that responded
+// before read r was accepted
+static int stale_after(const word_t *w, int i, const rd_t *r) {
+  for (int j = 0; j < w->n; j++)
+    if (bit_get(w->after[i], j) && w->w[j].cache != r->cache && w->w[j].t_rsp != NEVER &&
+        w->w[j].t_rsp < r->t_acc && !w->w[j].cond)
+      return 1;
+  return 0;
+}
+
 // 1 pass, 0 fail, -1 not decidable yet
 static int read_check(rd_t *r, int final) {
   word_t *w = r->word;
   int cand[MAX_WRITES], nc = 0, open = 0;
-  int good = -1, goods = 0;
+  int good = -1, goods = 0, fresh = 0;
   const char *why = NULL;
   int bad_x = -1, bad_w = -1;
 
@@ -528,6 +538,7 @@ static int read_check(rd_t *r, int final) {
     if (!reason) {
       good = i;
       goods++;
+      if (!stale_after(w, i, r)) fresh++;
     } else if (!why) {
       why = reason;
       bad_x = by;
@@ -556,15 +567,9 @@ static int read_check(rd_t *r, int final) {
   }
   stat_reads++;
 
-  // Visible reordering, allowed only by a queued invalidation
-  if (!r->strict) {
-    for (int j = 0; j < w->n; j++)
-      if (bit_get(w->after[good], j) && w->w[j].cache != r->cache && w->w[j].t_rsp != NEVER &&
-          w->w[j].t_rsp < r->t_acc && !w->w[j].cond) {
-        stat_stale++;
-        break;
-      }
-  }
+  // Visible reordering, allowed only by a queued invalidation. Two writes of
+  // one value leave the read stale only when neither of them is current.
+  if (!r->strict && !fresh) stat_stale++;
   // Orders are inferred only from a value that exactly one write produced
   int same = 0;
   for (int j = 0; j < w->n; j++) same += w->w[j].known && wval_has(&w->w[j], r->val) && w->w[j].gid != r->own_gid;
