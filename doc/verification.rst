@@ -1375,23 +1375,25 @@ which Verilator itself took 22 s. Verilator's own run takes 16 to 21 s of
 processor time for build one and about 50 s for four and sets64, so it is
 the larger part of a mutant build with a warm cache.
 
-The whole ``.ci/run`` was not run for these figures, and the figures
-below are estimated for an idle 8-core machine. The nine builds of ``make
-test`` hold about 400 MB of C++, which is about 4,100 s of processor time at
-the rate of build one, or about 9 minutes on 8 jobs. Before, each build
-compiled one large file per optimization level, so the largest build
-(sets64, 68 MB, 749 s on a loaded machine) bounded the phase at about 10
-minutes. The 201 test runs
-take an estimated 600 s of processor time (208 s for the 157 runs
-measured), about 1.5 minutes. ``make lint`` and ``make elab`` take about 1
-minute together. With a warm cache a mutant row takes about 45 s of
-processor time on build one and up to about 120 s on sets64, against 157 s
-on build one for a full build at -O0 before. With a few rows that change a
-header and are compiled in full, the 60 rows of the table take about 10
-minutes against about 23 minutes. The whole ``.ci/run`` is estimated at
-about 22 minutes, against 35 to 50 minutes for earlier runs of the previous
-flow. Lint, test and elab stay at about 11 minutes, above the aim of ten
-minutes.
+``.ci/run`` was then run whole on a clean clone of commit aa86204 with an
+empty HOME, on an idle 8-core machine. It passed in 2,235 s. The time of
+each target is printed by ``.ci/run`` and listed below.
+
+================ ========== ===================================================
+Target           Wall time  Content
+================ ========== ===================================================
+``make lint``    43 s       Five builds, Verilator and slang
+``make test``    824 s      Nine testbench builds from an empty cache and 221
+                            test runs
+``make elab``    27 s       Builds default and formal
+``make mutants`` 1,341 s    60 live rows, each built from the cache of
+                            ``make test`` and run against its test
+================ ========== ===================================================
+
+Lint, test and elab take about 15 minutes, above the aim of ten minutes,
+because the nine builds need about 4,100 s of compiling with nothing cached.
+The mutant rows took about twice the estimate made from the rows timed
+alone.
 
 11 Results
 ==========
@@ -1399,9 +1401,10 @@ minutes.
 The performance tests below were run from the testbench that ``make test``
 builds (build one, seed 1), and printed these figures. The results of
 ``make formal`` are in section 6. ``.ci/run`` on a clean clone of commit
-f87da75 passed ``make lint`` and ``make elab``, and its ``make test`` ran
-201 tests on nine builds with 200 passing. The one failure,
-``four/rand_4c +IQ_LOAD``, is listed in ``dv/tests/known_failures.txt``.
+aa86204 passed ``make lint``, ``make elab`` and ``make mutants``, and its
+``make test`` ran 221 tests on nine builds with 220 passing. The one
+failure, ``tiny/rand_2c +IQ_LOAD``, is listed in
+``dv/tests/known_failures.txt``.
 
 ================= ========================================= =================
 Test              Figure                                    Target

@@ -74,7 +74,9 @@ line "N passed, N failed".
 | `make regress` | Long random seeds of every `dv/tests/*_long.list` | outside CI |
 | `make model` | Murphi protocol and pipeline models with rumur | outside CI |
 | `make formal` | SymbiYosys proofs of the four properties on two caches of two sets, two ways and two MSHRs | outside CI |
-| `make eqy` | eqy equivalence proofs of the mutant rows listed in `dv/formal/eqy/rows.list` | outside CI |
+| `make eqy` | eqy equivalence proofs of the mutant rows listed in `dv/formal/eqy/rows.list`, after a planted control that must be found different | outside CI |
+| `make miter` | Reset-convergence proofs of mutant rows on `jl2_top` of the formal build (`dv/formal/miter/rows.list`) | outside CI |
+| `make formal-book` | k-induction and PDR proof of the MSHR book invariant that makes mutant row 23 unobservable | outside CI |
 | `make coverage` | Line, branch and functional coverage over the `make test` lists | outside CI |
 | `make synth` | OpenROAD flow synthesis and OpenSTA timing at the slow corner, default and layout builds (`make synth-paths` groups the worst paths by unit) | outside CI |
 | `make pnr` | Placement and routing of the 32 KiB, 4-way build unit by unit (see below); `make pnr-report` prints the step each unit reached | outside CI |
@@ -105,18 +107,22 @@ named in each row.
 | Snoop answered after acceptance, all MSHRs busy | at most 20 cycles | 9 (16 MSHRs), 8 (4), 9 (32) | `snoop_bound` on one, small, large |
 
 The timing figures were measured by `make synth` at the slow corner (WC)
-against 2,778 ps, before placement, on the RTL of commit 2ad5991. The error
-answer of parked requests and the shared queue-match and lowest-index pick
-modules came later and have not been synthesized.
+against 2,778 ps, before placement. The default build ran on the RTL of
+commit fbc8660. The layout build was run again with `make synth-layout` on
+the RTL of this release, which adds the reset of the inbound message fields
+of `jl2_fabric_in`, the shared free-entry pick of `jl2_req_decide` and the
+removal of the LR hold count from `jl2_req_book`.
 
-| Build | Cells | Flops | Macros | Worst setup slack | TNS |
-|---|---|---|---|---|---|
-| default (256 KiB, 8 ways) | 215,842 | 24,168 | 319 | +629.6 ps | 0 |
-| layout (32 KiB, 4 ways) | 184,536 | 24,009 | 57 | +593.7 ps | 0 |
+| Build | RTL | Cells | Flops | Macros | Worst setup slack | TNS |
+|---|---|---|---|---|---|---|
+| default (256 KiB, 8 ways) | fbc8660 | 214,897 | 24,186 | 319 | +551.6 ps | 0 |
+| layout (32 KiB, 4 ways) | fbc8660 | 181,459 | 24,027 | 57 | +558.4 ps | 0 |
+| layout (32 KiB, 4 ways) | this release | 181,546 | 24,020 | 57 | +505.7 ps | 0 |
 
 The worst paths of both builds are the combinational APB read from
-`s_apb_paddr` to `s_apb_prdata`. The worst path from a register is the data
-bank write-row select, +992.4 ps in the default build.
+`s_apb_paddr` to `s_apb_prdata`. The worst path from a register is the P3
+valid flag to the data-bank write address, +1,071.9 ps in the default build
+(`make synth-paths`).
 
 The layout units reached the steps below (RTL of commit 35d1fae), as
 printed by `syn/report.py`, the script of `make pnr-report`. Three units are
@@ -138,34 +144,35 @@ Other runs, each with its target:
 
 | Run | Result |
 |---|---|
-| `make test` | 201 tests on nine builds, 200 passed, 1 failed (`four/rand_4c +IQ_LOAD`, listed in `dv/tests/known_failures.txt`); lint and test took about 20 minutes of `.ci/run` on 8 cores shared with layout runs |
+| `make test` | 221 tests on nine builds, 220 passed, 1 failed (`tiny/rand_2c +IQ_LOAD`, listed in `dv/tests/known_failures.txt`), in `.ci/run` on a clean clone of aa86204 |
 | `make model` | four rumur runs pass with no error and no deadlock: protocol at three caches and two lines with two open transactions (4,418,602 states), one line, a pair, and the pipeline (2,941,384 states) |
 | `make formal` | "no message for a queued line" proved by k-induction (depth 6); single ownership and dirty data once bounded to depth 23, the MSHR retire bound to depth 34 (induction undecided, abc pdr without result in 1,200 s); five harness invariants hold to depth 22 |
+| `make formal-book`, `make miter` | mutant row 23 proved unobservable by an invariant of the MSHR book (k-induction depth 12 and abc pdr both pass), row 24 proved by reset convergence (all 880 registers equal two cycles after reset); both on the formal build only |
 | `make coverage` (one, two, small, tiny; RTL of 35d1fae) | 99.1% of RTL lines, 97.8% of branches, 126 of 132 cover bins; the lines not reached and their reasons are in `doc/verification.rst` |
 | `make regress` (rand and maint lists) | 117 runs passed, 0 failed: 105 long seeds of the random multi-cache tests over six builds and 12 long maintenance runs, on the builds of a clean clone of f87da75; the fence list was not run |
-| `make eqy` | mutant rows 24 and 26 proved equivalent in all five shipped builds |
-| `make gls` | the read test passed on the ten unit netlists of the layout build joined by the RTL of `jl2_top`; `make gls` itself was not run on the current RTL |
-| `make mutants` | 57 deliberate test bugs: 45 killed, 8 survive (19, 21, 23, 29, 31 and 47, and 39 and 40 waived), 2 proved equivalent by `make eqy`, 2 lost their lines; every row ran in `.ci/run` of f87da75, and row 35, which was then on the wrong one of two equal lines, was moved to its line and rerun (killed) |
+| further random seeds | 120 seeds not in any list (rand_4c 301 to 340 on four and 301 to 320 on sets64; rand_2c 301 to 320 on small, sets4k and tiny; 3,000 operations each) run by `dv/tb/run_tests.sh`, the runner of `make test`, on the RTL of fbc8660: 120 passed; of `fence_long.list` only its two lines on build two ran (10,000 iterations each, passed) |
+| `make eqy` | the planted control is found different; the earlier results for rows 24 and 26 were false passes of eqy's sat strategy and are withdrawn (the target now uses the sby strategy); row 26 differs in four of five builds |
+| `make gls` | reset and read tests pass on the layout netlist of this release's RTL (reset: every control output known, 18 of 18 register reads right; read: 8 misses, 8 stores, 32 beats compared); each test failed on broken copies of the netlist (a response data bit tied, a read flop tied, resets removed) |
+| `make mutants` | 66 deliberate test bugs: 56 killed, 4 survive (26, 47, 92, 96), 2 proved equivalent (23, 24), 4 lost their lines (3, 14, 39, 40); the 60 live rows ran in `.ci/run` of aa86204, each as recorded |
 
 ## Known issues
 
 - `make pnr` has completed three of ten units (`jl2_inv_queue`,
   `jl2_tag_array` and `jl2_fabric_if`, all met; `jl2_fabric_if` on the RTL
-  before its queue match moved into `jl2_iq_match`). `jl2_mshr` reached
-  the clock tree, two units the floorplan, and four units were
-  synthesized only, because the runs shared an overloaded machine. This is
-  the second layout attempt. Routing, DRC, power and sign-off slack of the
-  other seven units are not measured.
+  before its queue match moved into `jl2_iq_match` and before its inbound
+  fields were reset). `jl2_mshr` reached the clock tree, two units the
+  floorplan, and four units were synthesized only, because the runs shared
+  an overloaded machine. This is the second layout attempt. Routing, DRC,
+  power and sign-off slack of the other seven units are not measured.
 - Paths that cross units are timed only as two halves, each within its port
   budget, because the layout is done unit by unit. `jl2_mshr` misses setup
   by 0.004 ps after the clock tree at `ack_line[32]`, because output delays
   are given from the ideal clock.
 - `jl2_req_pipe` is laid out at 41,483 cells, slightly past 40,000, and is
   not split further.
-- The last RTL changes (error answer of parked requests, `jl2_iq_match`,
-  `jl2_low_pick`) have not been synthesized, and `make gls` has not run on
-  the current RTL. The read test of `make gls` has not been seen to fail on
-  a broken netlist.
+- The default build has not been synthesized on this release's RTL (last
+  run on fbc8660); the layout build has. The broken-netlist runs of
+  `make gls` used the netlists of 2ad5991 and fbc8660.
 - The two RAM write-address selects (tag walk and data bank write row),
   which drive 40 and 64 tiles, are left for the flow to buffer after
   placement.
@@ -174,24 +181,53 @@ Other runs, each with its target:
   the second attempt, because their inductions need invariants over the
   request pipeline and MSHR phases that the harness does not name. "Dirty
   data once" has no bound SVA in Verilator.
-- Mutants 19, 21, 23, 29, 31 and 47 survive their tests and have no
-  equivalence proof on the current RTL. Rows 39 and 40 are the two waived
-  survivors, because each MSHR's own 64-cycle count ends the LR hold. The
-  reasons are in `doc/verification.rst` section 11.5.
-- Mutant 31 (a FENCE that does not wait for its marked entries) survives
-  `fence_mp`, because the marked entries are applied while the FENCE waits
-  for earlier hits to respond.
-- `rand_4c +IQ_LOAD` on build four peaks at 7 of 8 queue entries, so the
-  loaded-queue mode does not fill a queue with four caches yet (a listed
-  known failure). The mode has not run on large, sets64, sets4k or tiny.
+- Mutant 26 (the PLRU clearing walk counts down, so only the first and last
+  sets are cleared) survives. No test checks a victim choice against an
+  uncleared PLRU row, and it is not known whether any port can show it.
+- Mutant 47 survives, because it only lets a hit that meets a CLEAN's
+  install op in the same cycle be answered before the Writeback data
+  leaves, which the interface specification allows (section 6.3).
+- Mutant 92 (row 91's change, killed by `maint_pinned_miss` and
+  `maint_pinned_install`) survives `maint_pinned`, where the tag pin holds
+  the request.
+- Mutant 96 (every install beats a waiting snoop op) survives
+  `large/snoop_bound` at 14 cycles against the limit of 20, so no row
+  shows the snoop bound check failing. `fence_mp` has no killed row of its
+  own either (row 31 is killed by `fence_snoop`).
+- Mutants 23 and 24 are proved equivalent only with the formal build's
+  parameters, because the other builds are too large for `make formal-book`
+  and `make miter`.
+- `make eqy` proved rows 24 and 26 "equivalent" in the last release. Those
+  were false passes of eqy's sat strategy, which passes any partition that
+  holds a register. The target now uses the sby strategy and first checks a
+  planted difference, and the earlier claims are withdrawn.
+- In mutant rows 90, 91, 94, 95 and 97 a bound checker stops the run before
+  the test's own check, so those checks were seen failing only with
+  `+verilator+error+limit+1000`.
+- `fence_snoop` kills mutant 31 through the order of the line-loss notice
+  and a load that finds its line still queued. With the mutant no load
+  returned stale data, because the apply still won the pipeline slot. The
+  test does not require a queued entry at a FENCE on IQ_DEPTH 1, because
+  there the single entry fills the queue and is promoted.
+- `tiny/rand_2c +IQ_LOAD` peaks at 2 queue entries (a listed known
+  failure), because the tiny build holds only four lines.
+- `review_upgrade_owner_evict` (review row M3) has failed only with a
+  testbench home that grants E to an O requester, never on lost dirty
+  data, because the cache keeps M for an Upgrade from O on every path
+  tried. `review_upgrade_way` (review row R8) has not been run against a
+  broken copy.
 - `fence_mp_nofence` cannot show reordering at IQ_DEPTH 1, because a single
   entry fills the queue and is promoted above core requests.
-- `make regress` was last run without `fence_long.list` (10,000-iteration
-  fence runs). `ram_tiles` on the large build runs only in `make regress`.
+- The interface specification (section 7.1) does not say whether a partly
+  filled invalidation queue should drain sooner than a single entry. The
+  design promotes only on a full queue, a waiting FENCE, a waiting message
+  or 64 cycles of age, and the tests assume nothing else.
+- `make regress` was last run without `fence_long.list`; of that list only
+  the two lines of build two ran. `ram_tiles` on large and sets4k runs only
+  in `make regress`, and the PLRU tiles are checked only by `way_plru` on
+  one set.
 - Coverage was measured on four of the nine builds, on RTL before this
   release's last changes.
-- `maint_cross` (its new memory checks) and `maint_pinned_miss` have not
-  been seen to fail on a broken copy of the design.
 - An LR merged behind another request's miss gets no CompAck hold, so its
   SC can fail when another cache writes the line (specified behaviour).
 - The three-cache, two-line Murphi run allows at most two open
@@ -205,6 +241,10 @@ Other runs, each with its target:
   are low in the first reset cycle, because no synchronously reset register
   is low in that cycle.
 - `jl2_req_pipe.v` is 1,335 lines, most of them ports and instance
-  wiring.
-- `.ci/run` takes about half an hour from a clean clone on an 8-core
-  machine, against an aim of ten minutes for lint, test and elab.
+  wiring. `jl2_replay_q.v` still picks its free slot with a loop of its own
+  rather than `jl2_low_pick`.
+- `.ci/run` on a clean clone of aa86204 took 2,235 s on an idle 8-core
+  machine: `make lint` 43 s, `make test` 824 s, `make elab` 27 s and
+  `make mutants` 1,341 s. Lint, test and elab take about 15 minutes against
+  an aim of ten, because the nine testbench builds need about 4,100 s of
+  compiling from a clean clone.
