@@ -1761,18 +1761,10 @@ install in ``jl2_mshr_entry`` (two lines) and in ``jl2_req_decide`` forced
 to the granted state, one at a time. So the test has not yet been seen to
 fail on lost dirty data.
 
-The results below come from the last run of ``make mutants``, except rows
-19, 21, 26, 29, 31 and 80 to 82, which were run afterwards on their own
-with ``dv/mutants/run.sh`` against the tests now in their rows (row 26
-keeps the survival it showed there before its withdrawn proof), rows 23 and
-24, which were proved by ``make formal-book`` and ``make miter``, and rows
-10, 15, 25, 41, 44, 47, 60 and 61, which were run one or two at a time with
-``dv/mutants/run.sh`` against the maintenance tests of this revision. Rows
-10, 15, 25 and 41 were run on the design with the error answers of parked
-requests, against err_mshr_targets, which now names them. Rows 47 and 90 to
-97 were run one at a time with
-``dv/mutants/run.sh``, rows 47 and 90 to 94 on the RTL of commit 23b172d
-and rows 95 to 97 on the RTL of commit 58e2d10.
+The results below come from the run of ``make mutants`` in ``.ci/run`` on
+a clean clone of commit aa86204, in which all 60 live rows ended as
+recorded. Rows 23 and 24 were proved by ``make formal-book`` and ``make
+miter`` and are not run by ``make mutants``.
 
 ========== ===== ===================================================================
 Result     Rows  Row numbers
