@@ -93,7 +93,7 @@ fi
 # watchdog, times a margin. The wall-clock limit is a backstop far above it.
 run_one() {
   local table=$1 out=$2 id=$3 config=$4 test=$5 cpu_limit=$6 wall_limit=$7
-  local row where old new file line work target log rc
+  local row where old new file line work log rc
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   IFS=$'\t' read -r _ where _ _ old new _ <<< "$row"
   file=${where%%:*}
@@ -103,22 +103,18 @@ run_one() {
   mkdir -p "$work"
   tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$work"
 
-  # The mutant goes on the recorded line, or on the nearest line that still
-  # holds the old text after later edits
-  target=$(grep -nF -- "$old" "$work/$file" 2>/dev/null | cut -d: -f1 |
-    awk -v l="$line" '{d = $1 - l; if (d < 0) d = -d; print d, $1}' | sort -n | head -1 | cut -d' ' -f2)
-  if [ -z "$target" ]; then
-    echo "gone" > "$work/result"
-    return
-  fi
-  OLD=$old NEW=$new awk -v t="$target" 'NR == t {
-      i = index($0, ENVIRON["OLD"])
-      $0 = substr($0, 1, i - 1) ENVIRON["NEW"] substr($0, i + length(ENVIRON["OLD"])) }
-    { print }' "$work/$file" > "$work/$file.new" && mv "$work/$file.new" "$work/$file"
-  if cmp -s "$file" "$work/$file"; then
-    echo "unchanged" > "$work/result"
-    return
-  fi
+  dv/mutants/apply.sh "$file" "$line" "$old" "$new" "$work/$file" > /dev/null
+  case $? in
+    0) ;;
+    2)
+      echo "gone" > "$work/result"
+      return
+      ;;
+    *)
+      echo "unchanged" > "$work/result"
+      return
+      ;;
+  esac
 
   local start=$SECONDS
   if ! make -C "$work" --no-print-directory BUILD=build BUILD_JOBS=1 \

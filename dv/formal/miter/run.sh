@@ -100,22 +100,20 @@ for entry in "${entries[@]}"; do
   cp -r rtl "$work/gate/"
 
   # Mutant copy, by the nearest-line rule of the mutant runs
-  target=$(grep -nF -- "$old" "$work/gate/$file" 2>/dev/null | cut -d: -f1 |
-    awk -v l="$line" '{d = $1 - l; if (d < 0) d = -d; print d, $1}' | sort -n | head -1 | cut -d' ' -f2)
-  if [ -z "$target" ]; then
-    echo "mutant $id: line gone from $file"
-    failed=$((failed + 1))
-    continue
-  fi
-  OLD=$old NEW=$new awk -v t="$target" 'NR == t {
-      i = index($0, ENVIRON["OLD"])
-      $0 = substr($0, 1, i - 1) ENVIRON["NEW"] substr($0, i + length(ENVIRON["OLD"])) }
-    { print }' "$file" > "$work/gate/$file"
-  if cmp -s "$file" "$work/gate/$file"; then
-    echo "mutant $id: not applied to $file"
-    failed=$((failed + 1))
-    continue
-  fi
+  target=$(dv/mutants/apply.sh "$file" "$line" "$old" "$new" "$work/gate/$file")
+  case $? in
+    0) ;;
+    2)
+      echo "mutant $id: line gone from $file"
+      failed=$((failed + 1))
+      continue
+      ;;
+    *)
+      echo "mutant $id: not applied to $file"
+      failed=$((failed + 1))
+      continue
+      ;;
+  esac
 
   proved=0
   differ=0
