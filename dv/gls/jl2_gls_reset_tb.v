@@ -82,9 +82,12 @@ module jl2_gls_reset_tb;
   // --------------------------------------------------------------------------
   // Register reads
   // --------------------------------------------------------------------------
+  // A parameter register (any_known) must only be known, because its value
+  // depends on the build
   task apb_read_check;
     input [11:0] offset;
     input [31:0] expected;
+    input any_known;
     begin
       @(posedge clk);
       #0.5 s_apb_psel = 1'b1;
@@ -95,34 +98,15 @@ module jl2_gls_reset_tb;
       #0.5 s_apb_penable = 1'b1;
       @(negedge clk);
       register_reads = register_reads + 1;
-      if (s_apb_pready !== 1'b1 || s_apb_pslverr !== 1'b0 || s_apb_prdata !== expected) begin
+      if (s_apb_pready !== 1'b1 || s_apb_pslverr !== 1'b0 ||
+          (any_known ? ^s_apb_prdata === 1'bx : s_apb_prdata !== expected)) begin
         register_errors = register_errors + 1;
-        $display("cycle %0d: register 0x%h read %h pready %b pslverr %b, expected %h", cycle,
-                 offset, s_apb_prdata, s_apb_pready, s_apb_pslverr, expected);
-      end
-      @(posedge clk);
-      #0.5 s_apb_psel = 1'b0;
-      s_apb_penable = 1'b0;
-    end
-  endtask
-
-  // Parameter registers must be known, their values depend on the build
-  task apb_read_known;
-    input [11:0] offset;
-    begin
-      @(posedge clk);
-      #0.5 s_apb_psel = 1'b1;
-      s_apb_penable = 1'b0;
-      s_apb_pwrite  = 1'b0;
-      s_apb_paddr   = offset;
-      @(posedge clk);
-      #0.5 s_apb_penable = 1'b1;
-      @(negedge clk);
-      register_reads = register_reads + 1;
-      if (s_apb_pready !== 1'b1 || s_apb_pslverr !== 1'b0 || ^s_apb_prdata === 1'bx) begin
-        register_errors = register_errors + 1;
-        $display("cycle %0d: register 0x%h read %h pready %b pslverr %b, expected a known value",
-                 cycle, offset, s_apb_prdata, s_apb_pready, s_apb_pslverr);
+        if (any_known)
+          $display("cycle %0d: register 0x%h read %h pready %b pslverr %b, expected a known value",
+                   cycle, offset, s_apb_prdata, s_apb_pready, s_apb_pslverr);
+        else
+          $display("cycle %0d: register 0x%h read %h pready %b pslverr %b, expected %h", cycle,
+                   offset, s_apb_prdata, s_apb_pready, s_apb_pslverr, expected);
       end
       @(posedge clk);
       #0.5 s_apb_psel = 1'b0;
@@ -134,10 +118,10 @@ module jl2_gls_reset_tb;
     integer index;
     begin
       for (index = 0; index < REGISTERS; index = index + 1) begin
-        apb_read_check(REG_OFFSETS[12*index+:12], REG_RESET[32*index+:32]);
+        apb_read_check(REG_OFFSETS[12*index+:12], REG_RESET[32*index+:32], 1'b0);
       end
-      apb_read_known(12'h004);
-      apb_read_known(12'h008);
+      apb_read_check(12'h004, 32'd0, 1'b1);
+      apb_read_check(12'h008, 32'd0, 1'b1);
     end
   endtask
 
