@@ -109,6 +109,16 @@ def worst_paths(found, path, expected):
 # ============================================================================
 # make synth
 # ============================================================================
+def report_synth_stat(unit, reports):
+    cells, flops, area, macros = synth_stat(reports / "synth_stat.txt")
+    macro_list = ", ".join(f"{count} {name}" for name, count in sorted(macros.items())) or "none"
+    print(f"synth {unit}")
+    print(f"  cells            {cells}")
+    print(f"  flops            {flops}")
+    print(f"  area             {area:.1f} um2")
+    print(f"  macros           {sum(macros.values())} ({macro_list})")
+
+
 def report_synth(build, reports):
     stat_path = reports / "synth_stat.txt"
     timing_path = reports / "jl2_synth_timing.rpt"
@@ -316,8 +326,8 @@ def report_pnr(unit, reports):
 
 
 def main():
-    if len(sys.argv) < 3 or sys.argv[1] not in ("synth", "pnr"):
-        print("usage: report.py synth|pnr build=reports_dir ...", file=sys.stderr)
+    if len(sys.argv) < 3 or sys.argv[1] not in ("synth", "synth-stat", "pnr"):
+        print("usage: report.py synth|synth-stat|pnr build=reports_dir ...", file=sys.stderr)
         return 2
     mode = sys.argv[1]
     passed = True
@@ -328,6 +338,8 @@ def main():
                 raise ReportError(f"argument '{argument}' is not build=reports_dir")
             if mode == "synth":
                 report_synth(build, Path(folder))
+            elif mode == "synth-stat":
+                report_synth_stat(build, Path(folder))
             else:
                 passed = report_pnr(build, Path(folder)) and passed
     except ReportError as error:

@@ -95,6 +95,19 @@ pnr_flow = $(call flow_make,pnr_$(1)) JL2_UNIT=$(1) ABC_AREA=1 \
   CORE_UTILIZATION=$(UTILIZATION_pnr_$(1))
 pnr_reports = $(foreach u,$(PNR_UNITS),$(u)=$(call syn_reports,pnr_$(u)))
 
+# One unit of the layout build synthesized alone, with the layout's ABC
+# script, for its cell count
+$(foreach u,$(PNR_UNITS),$(eval PARAMS_unit_$(u) := $(PARAMS_layout)))
+
+.PHONY: $(addprefix synth-unit-,$(PNR_UNITS))
+
+$(addprefix synth-unit-,$(PNR_UNITS)): synth-unit-%: syn-tools
+	@mkdir -p $(SYN_DIR)/unit_$*
+	@echo "synth-unit $*: $(PARAMS_unit_$*)"
+	@$(call flow_make,unit_$*) JL2_UNIT=$* ABC_AREA=1 synth > $(SYN_DIR)/unit_$*/synth.log 2>&1 \
+	  || { tail -30 $(SYN_DIR)/unit_$*/synth.log; echo "synth-unit $*: flow failed, see $(SYN_DIR)/unit_$*/synth.log"; exit 1; }
+	@python3 syn/report.py synth-stat $*=$(call syn_reports,unit_$*)
+
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))

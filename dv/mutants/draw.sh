@@ -9,6 +9,10 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 count=${1:-30}
 seed=${2:-jinju-l2}
+shift $(( $# > 2 ? 2 : $# ))
+# Source files to draw from, every RTL file by default
+files=("$@")
+[ ${#files[@]} -eq 0 ] && files=(rtl/*.v rtl/ram/jl2_sram_1r1w.v)
 
 # Unit of each file and the test that must catch its faults
 declare -A test_of=(
@@ -40,7 +44,7 @@ mutate() {
 
 # Candidate lines: statements, not declarations, comments or port lists
 candidates() {
-  grep -nE '(<=|=|if \(|\?)' rtl/*.v rtl/ram/jl2_sram_1r1w.v |
+  grep -HnE '(<=|=|if \(|\?)' "${files[@]}" |
     grep -vE ':[0-9]+:\s*(//|input|output|parameter|localparam|wire \[|reg |integer|genvar|`)' |
     grep -vE '<= *\{|^\S+:\s*\.|:[0-9]+:\s*for \('
 }
@@ -68,7 +72,9 @@ pick() {
 if [ ! -f "$table" ]; then
   printf 'id\tline\tkind\ttest\told\tnew\tresult\n' > "$table"
 fi
-next=$(($(wc -l < "$table") - 1))
+# New rows are numbered from FIRST_ID when given, else after the last row
+next=$(awk -F'\t' 'NR > 1 && $1 > max {max = $1} END {print max + 0}' "$table")
+[ -n "${FIRST_ID:-}" ] && next=$((FIRST_ID - 1))
 pick control $((count / 2))
 pick data $((count - count / 2))
 echo "$table: $(($(wc -l < "$table") - 1)) rows"
