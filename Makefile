@@ -51,7 +51,7 @@ TB_CONFIGS := $(shell sed -e 's/\#.*//' dv/tb/configs.list | awk 'NF {print $$1}
 TB_SRCS    := dv/ref/jl2_ref_pkg.sv dv/tb/jl2_tb_pkg.sv dv/ref/jl2_sb.sv \
               dv/tb/jl2_noc_link.sv dv/tb/jl2_noc.sv dv/tb/jl2_home.sv \
               dv/tb/jl2_core_drv.sv dv/tests/jl2_tests.sv dv/tb/jl2_tb_top.sv
-TB_DEPS    := $(TB_SRCS) $(wildcard dv/tests/*.svh dv/checkers/*.sv dv/ref/*.c rtl/*.v rtl/ram/*.v \
+TB_DEPS    := $(TB_SRCS) dv/tb/jl2_tb_obj.mk $(wildcard dv/tests/*.svh dv/checkers/*.sv dv/ref/*.c rtl/*.v rtl/ram/*.v \
               rtl/ram/sim/*.v rtl/include/*.vh) $(SIM_F) dv/tb/configs.list
 TB_DEFINES ?= $(if $(wildcard dv/tests/tests_system.svh),,+define+JL2_NO_SYSTEM_TESTS)
 
@@ -96,7 +96,7 @@ $(BUILD)/tb/%/Vjl2_tb_top: $(TB_DEPS)
 	  --Mdir $(BUILD)/tb/$*/obj -o ../Vjl2_tb_top \
 	  -f $(SIM_F) $(TB_SRCS) $(wildcard dv/checkers/*.sv) $(wildcard dv/ref/*.c) \
 	  > $(BUILD)/tb/$*/build.log 2>&1 || { tail -40 $(BUILD)/tb/$*/build.log; exit 1; }
-	@$(MAKE) --no-print-directory $(tb_jobs) -C $(BUILD)/tb/$*/obj -f Vjl2_tb_top.mk \
+	@$(MAKE) --no-print-directory $(tb_jobs) -C $(BUILD)/tb/$*/obj -f Vjl2_tb_top.mk -f $(CURDIR)/dv/tb/jl2_tb_obj.mk \
 	  $(OPT_MAKEFLAGS) OBJCACHE=$(CCACHE) \
 	  >> $(BUILD)/tb/$*/build.log 2>&1 || { tail -40 $(BUILD)/tb/$*/build.log; exit 1; }
 
