@@ -52,8 +52,7 @@ The data flow is shown below.
 
 The units and their boundaries are listed below. Each unit registers its
 outputs to other units where it can. The combinational paths between units
-are the MSHR line compare and set reservation lookup that P2 uses, and the
-victim buffer data read by the snoop engine.
+are the MSHR line compare and set reservation lookup that P2 uses.
 
 ======================= ================= ===================================================
 Unit                    Modules           Holds and does
@@ -175,16 +174,26 @@ PLRU               SETS × (WAYS − 1)      512 × 7       Register-file tiles
 Replay queue data  16 × 288               4608          Register-file tiles
 Fill buffer (×2)   MSHRS × 256, one per   16 × 256      Register-file tiles
                    beat
-Victim data        VICTIMS × 512          4096          Flops
-Snoop data slots   SNOOP_DEPTH × 512      4096          Flops
+Victim data (×2)   VICTIMS × 256, one     8 × 256       Register-file tiles
+                   per beat
+Snoop data slots   SNOOP_DEPTH × 512, one 8 × 512       Register-file tiles
+(×2)               per writer
 Write buffer       8 × 256                2048          Flops
 ================== ====================== ============= ==========================
 
 In the default build a data bank takes 64 ``fakeregfile_128x64`` tiles, a
 tag copy 20 and the PLRU array 4. The replay queue data takes 7
-``fakeregfile_32x46`` tiles and each fill buffer 6. The victim data, snoop
-data slots and write buffer are registers inside their units and do not go
-through the wrapper.
+``fakeregfile_32x46`` tiles, each fill buffer and each victim beat array 6,
+and each snoop slot array 12. The write buffer is a register array inside
+its unit and does not go through the wrapper.
+
+The keys, states and valid bits of the victim buffer and the snoop queue
+stay in flops, because the snoop lookup and the candidate picks compare all
+entries in every cycle. Only the line data, which is read one entry at a
+time, is in tiles. The victim buffer and the snoop engine register every
+tile output in their own flops before it leaves the unit, because each unit
+is hardened as a block and the register-file Liberty views have a single
+corner.
 
 A tag entry holds the tag and a 3-bit state (I, S, E, O, M as in the
 interface encodings). Both tag copies take the same whole-row write in the
@@ -489,6 +498,29 @@ those of the MSHR file. Both beats of one entry are sent before the data
 candidate moves on, and freed entries are released one per cycle, lowest
 index first.
 
+The line data is kept in two beat arrays of VICTIMS rows, one row per entry.
+A line arrives whole at P4 and is written into both arrays in that cycle, so
+two evictions in consecutive cycles need one write per array per cycle. Both
+arrays share one read address, and each read returns the whole line a cycle
+later into one of two registers, listed below.
+
+============ ===========================================================
+Register     Loaded by
+============ ===========================================================
+Data head    Writeback pull. The next data candidate is read one cycle
+             before it becomes the candidate, and both beats are sent
+             from the head. A line written again into the head's row
+             invalidates the head
+Snoop copy   Snoop apply on an O or M entry. The line is on ``snp_data``
+             two cycles after ``snp_valid``
+============ ===========================================================
+
+The copy has the read port in the cycle of the snoop apply, which is the
+cycle that changes the entry's state, and a pull read wanted in that cycle
+is made in the next. A row is read only while the entry's data valid bit is
+set, so a row is never read before it was written. A new data candidate
+costs one idle cycle on the data link before its first beat.
+
 8 Snoop engine
 ==============
 
@@ -509,9 +541,9 @@ L0     Oldest entry waiting for a lookup chosen, or the snoop arriving in
        this cycle when none waits. Snoop tag read issued. A tag write to
        the same set in this cycle is captured for forwarding
 L1     Tag row (forwarded or read) compared in all ways, victim buffer and
-       queued lines compared, decision. Invalidation-queue push, victim
-       apply and the copy of dirty victim data into the slot are made in
-       this cycle. The entry moves to answer, snoop op or retry
+       queued lines compared, decision. Invalidation-queue push and victim
+       apply are made in this cycle, and the victim buffer reads a dirty
+       line for the slot. The entry moves to answer, snoop op or retry
 ====== ===================================================================
 
 A lookup that finds nothing, a queued line, or S under SnpShared answers at
@@ -524,6 +556,17 @@ data-link backpressure never delays the response. If the line has left for
 the victim buffer by P2, the op reports ``redo`` and the snoop goes back to
 the lookup. An entry frees, returning its credit, when its response and data
 have been sent.
+
+The data slots have two writers that can meet in one cycle: a snoop op's
+line at P4 and the copy of a victim line two cycles after L1. Each writer
+has its own slot array of SNOOP_DEPTH rows, and a flag per entry, kept in
+flops, names the array written last for that entry. The entry's data is
+marked present in the cycle after the write, and only then can its row be
+read. The oldest entry with data present is read into a one-line data head,
+whose two beats are sent once the entry's SnpResp has gone. The read is made
+while the response may still wait, and the next entry is read in the cycle
+the head's last beat is sent. The response path does not pass through the
+slots or the head, so the bound of section 12.4 is unchanged.
 
 9 Invalidation queue
 ====================

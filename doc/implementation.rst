@@ -266,8 +266,8 @@ Unit           Parameters laid out          Cells,      Cells,      Macros
 ============== ============================ =========== =========== ======
 jl2_req_pipe   MSHRS=4                      42,856      41,483      7
 jl2_mshr       MSHRS=4                      68,423      19,973      0
-jl2_snoop      SNOOP_DEPTH=2                40,212      13,251      0
-jl2_victim_buf defaults                     32,607      32,607      0
+jl2_snoop      SNOOP_DEPTH=2                11,198      20,978      0
+jl2_victim_buf defaults                     11,169      11,169      12
 jl2_data_ctrl  defaults                     30,400      30,400      32
 jl2_core_if    defaults                     17,074      17,074      0
 jl2_fabric_if  defaults                     6,383       6,383       0
@@ -281,7 +281,29 @@ laid out whole at MSHRS=4 to match ``jl2_mshr``, although it stays slightly
 above 40,000 cells. Its size hardly depends on MSHRS and it was not split.
 The macros are ``fakeregfile_128x64`` tiles in ``jl2_data_ctrl`` and
 ``jl2_tag_array`` and ``fakeregfile_32x46`` tiles in the replay queue of
-``jl2_req_pipe``.
+``jl2_req_pipe``, the victim line data of ``jl2_victim_buf`` and the snoop
+data slots of ``jl2_snoop``. At SNOOP_DEPTH=2 each snoop slot array holds
+1024 bits and stays in flops, so the laid-out snoop engine has no macro.
+
+The victim line data and the snoop data slots were moved from flops into
+register-file tiles. The cell counts before and after, measured by
+``make synth-unit-victim_buf`` and ``make synth-unit-snoop``, are listed
+below. The SNOOP_DEPTH=2 figures were measured by the same target with
+``PARAMS_unit_snoop`` set to the laid-out parameters.
+
+=============================== ========== ========== ======= ======
+Unit                            Cells      Cells      Flops   Macros
+                                before     after      after   after
+=============================== ========== ========== ======= ======
+jl2_victim_buf                  32,655     11,169     1,563   12
+jl2_snoop                       40,212     11,198     1,299   24
+jl2_snoop, SNOOP_DEPTH=2        13,251     20,978     3,923   0
+=============================== ========== ========== ======= ======
+
+At SNOOP_DEPTH=2 the snoop engine grew, because both slot arrays and the
+data head are flops there, where a single slot array was before. The
+SNOOP_DEPTH=2 figure before the change is the one of the previous layout
+run.
 
 7.2 Floorplan settings
 ----------------------

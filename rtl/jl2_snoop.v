@@ -140,37 +140,36 @@ module jl2_snoop #(
   // --------------------------------------------------------------------------
   // Entry state
   // --------------------------------------------------------------------------
-  reg [        SD*3-1:0] ent_state_reg;
-  reg [        SD*3-1:0] ent_state_next;
-  reg [          SD-1:0] ent_op_reg;
-  reg [          SD-1:0] ent_op_next;
-  reg [        SD*8-1:0] ent_txn_reg;
-  reg [        SD*8-1:0] ent_txn_next;
-  reg [   SD*LINE_W-1:0] ent_line_reg;
-  reg [   SD*LINE_W-1:0] ent_line_next;
-  reg [          SD-1:0] rsp_pend_reg;
-  reg [          SD-1:0] rsp_pend_next;
-  reg [        SD*3-1:0] rsp_state_reg;
-  reg [        SD*3-1:0] rsp_state_next;
-  reg [          SD-1:0] rsp_data_reg;
-  reg [          SD-1:0] rsp_data_next;
-  reg [          SD-1:0] rsp_dirty_reg;
-  reg [          SD-1:0] rsp_dirty_next;
-  reg [          SD-1:0] dat_need_reg;
-  reg [          SD-1:0] dat_need_next;
-  reg [          SD-1:0] dat_have_reg;
-  reg [          SD-1:0] dat_have_next;
-  reg [          SD-1:0] dat_beat_reg;
-  reg [          SD-1:0] dat_beat_next;
-  reg [       SD*SD-1:0] older_reg;
-  reg [       SD*SD-1:0] older_next;
-  reg [SD*LINE_BITS-1:0] slot_reg;
+  reg [     SD*3-1:0] ent_state_reg;
+  reg [     SD*3-1:0] ent_state_next;
+  reg [       SD-1:0] ent_op_reg;
+  reg [       SD-1:0] ent_op_next;
+  reg [     SD*8-1:0] ent_txn_reg;
+  reg [     SD*8-1:0] ent_txn_next;
+  reg [SD*LINE_W-1:0] ent_line_reg;
+  reg [SD*LINE_W-1:0] ent_line_next;
+  reg [       SD-1:0] rsp_pend_reg;
+  reg [       SD-1:0] rsp_pend_next;
+  reg [     SD*3-1:0] rsp_state_reg;
+  reg [     SD*3-1:0] rsp_state_next;
+  reg [       SD-1:0] rsp_data_reg;
+  reg [       SD-1:0] rsp_data_next;
+  reg [       SD-1:0] rsp_dirty_reg;
+  reg [       SD-1:0] rsp_dirty_next;
+  reg [       SD-1:0] dat_need_reg;
+  reg [       SD-1:0] dat_need_next;
+  reg [       SD-1:0] dat_have_reg;
+  reg [       SD-1:0] dat_have_next;
+  reg [       SD-1:0] dat_beat_reg;
+  reg [       SD-1:0] dat_beat_next;
+  reg [    SD*SD-1:0] older_reg;
+  reg [    SD*SD-1:0] older_next;
 
-  reg [          SD-1:0] is_free;
-  reg [          SD-1:0] is_look;
-  reg [          SD-1:0] is_opreq;
-  reg [          SD-1:0] is_answer;
-  reg [             3:0] busy_count;
+  reg [       SD-1:0] is_free;
+  reg [       SD-1:0] is_look;
+  reg [       SD-1:0] is_opreq;
+  reg [       SD-1:0] is_answer;
+  reg [          3:0] busy_count;
 
   always @* begin : entry_decode
     integer i;
@@ -294,6 +293,34 @@ module jl2_snoop #(
   );
 
   // --------------------------------------------------------------------------
+  // Victim copy
+  // --------------------------------------------------------------------------
+  // The victim buffer returns the line from its own register two cycles
+  // after the lookup applied the snoop.
+  reg            copy_rd_vld_reg;
+  reg [SQ_W-1:0] copy_rd_entry_reg;
+  reg            copy_wr_vld_reg;
+  reg [SQ_W-1:0] copy_wr_entry_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy_rd_vld_reg <= 1'b0;
+      copy_wr_vld_reg <= 1'b0;
+    end else begin
+      copy_rd_vld_reg <= l1_vb_copy;
+      copy_wr_vld_reg <= copy_rd_vld_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (l1_vb_copy) copy_rd_entry_reg <= l1_entry;
+    if (copy_rd_vld_reg) copy_wr_entry_reg <= copy_rd_entry_reg;
+  end
+
+  wire              copy_wr_vld = copy_wr_vld_reg;
+  wire [  SQ_W-1:0] copy_wr_entry = copy_wr_entry_reg;
+
+  // --------------------------------------------------------------------------
   // Snoop op offer
   // --------------------------------------------------------------------------
   wire [    SD-1:0] op_onehot = oldest(is_opreq, older_reg);
@@ -320,14 +347,60 @@ module jl2_snoop #(
   assign snp_op_entry = encode(op_onehot);
 
   // --------------------------------------------------------------------------
+  // Data head
+  // --------------------------------------------------------------------------
+  // The oldest line in a slot is read into the head while its SnpResp may
+  // still wait, which hides the tile read behind the response.
+  reg fetch_vld_reg;
+  reg [SQ_W-1:0] fetch_entry_reg;
+  reg fetch_copy_reg;
+  reg head_vld_reg;
+  reg [SQ_W-1:0] head_entry_reg;
+  reg [LINE_BITS-1:0] head_data_reg;
+  reg [SD-1:0] slot_copy_reg;
+  reg [SD-1:0] slot_copy_next;
+  wire [LINE_BITS-1:0] op_tile_rd_data;
+  wire [LINE_BITS-1:0] copy_tile_rd_data;
+
+  wire [SD-1:0] one = {{(SD - 1) {1'b0}}, 1'b1};
+  wire [SD-1:0] head_onehot = head_vld_reg ? (one << head_entry_reg) : {SD{1'b0}};
+  wire head_done = snp_dat_sent && snp_dat_beat;
+  wire [SD-1:0] fetch_onehot = oldest(
+      is_answer & dat_need_reg & dat_have_reg & ~head_onehot, older_reg
+  );
+  wire fetch_go = (|fetch_onehot) && !fetch_vld_reg && (!head_vld_reg || head_done);
+  wire [SQ_W-1:0] fetch_entry = encode(fetch_onehot);
+  wire fetch_copy = |(fetch_onehot & slot_copy_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_vld_reg <= 1'b0;
+      head_vld_reg  <= 1'b0;
+    end else begin
+      fetch_vld_reg <= fetch_go;
+      if (fetch_vld_reg) head_vld_reg <= 1'b1;
+      else if (head_done) head_vld_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fetch_go) begin
+      fetch_entry_reg <= fetch_entry;
+      fetch_copy_reg  <= fetch_copy;
+    end
+    if (fetch_vld_reg) begin
+      head_entry_reg <= fetch_entry_reg;
+      head_data_reg  <= fetch_copy_reg ? copy_tile_rd_data : op_tile_rd_data;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Response and data candidates
   // --------------------------------------------------------------------------
   // Data beats wait for their own SnpResp, so the home always sees the
   // response first.
   wire [SD-1:0] rsp_onehot = oldest(is_answer & rsp_pend_reg, older_reg);
-  wire [SD-1:0] dat_onehot = oldest(
-      is_answer & ~rsp_pend_reg & dat_need_reg & dat_have_reg, older_reg
-  );
+  wire [SD-1:0] dat_onehot = head_onehot & is_answer & ~rsp_pend_reg & dat_need_reg & dat_have_reg;
 
   reg [7:0] rsp_txn;
   reg [LINE_W-1:0] rsp_line;
@@ -337,7 +410,6 @@ module jl2_snoop #(
   reg [7:0] dat_txn;
   reg [LINE_W-1:0] dat_line;
   reg dat_beat;
-  reg [BEAT_BITS-1:0] dat_data;
   reg dat_frees;
   reg rsp_frees;
 
@@ -352,7 +424,6 @@ module jl2_snoop #(
     dat_txn   = 8'd0;
     dat_line  = {LINE_W{1'b0}};
     dat_beat  = 1'b0;
-    dat_data  = {BEAT_BITS{1'b0}};
     dat_frees = 1'b0;
     for (i = 0; i < SD; i = i + 1) begin
       if (rsp_onehot[i]) begin
@@ -364,11 +435,9 @@ module jl2_snoop #(
         rsp_frees = rsp_frees | !dat_need_reg[i];
       end
       if (dat_onehot[i]) begin
-        dat_txn = dat_txn | ent_txn_reg[i*8+:8];
-        dat_line = dat_line | ent_line_reg[i*LINE_W+:LINE_W];
-        dat_beat = dat_beat | dat_beat_reg[i];
-        dat_data  = dat_data | (dat_beat_reg[i] ? slot_reg[i*LINE_BITS+BEAT_BITS+:BEAT_BITS] :
-                                                  slot_reg[i*LINE_BITS+:BEAT_BITS]);
+        dat_txn   = dat_txn | ent_txn_reg[i*8+:8];
+        dat_line  = dat_line | ent_line_reg[i*LINE_W+:LINE_W];
+        dat_beat  = dat_beat | dat_beat_reg[i];
         dat_frees = dat_frees | dat_beat_reg[i];
       end
     end
@@ -378,17 +447,18 @@ module jl2_snoop #(
   wire dat_fire = snp_dat_valid && snp_dat_sent;
 
   assign snp_rsp_valid = |rsp_onehot;
-  assign snp_rsp_txn   = rsp_txn;
-  assign snp_rsp_line  = rsp_line;
+  assign snp_rsp_txn = rsp_txn;
+  assign snp_rsp_line = rsp_line;
   assign snp_rsp_state = rsp_state;
-  assign snp_rsp_data  = rsp_data;
+  assign snp_rsp_data = rsp_data;
   assign snp_rsp_dirty = rsp_dirty;
   assign snp_dat_valid = |dat_onehot;
-  assign snp_dat_txn   = dat_txn;
-  assign snp_dat_line  = dat_line;
+  assign snp_dat_txn = dat_txn;
+  assign snp_dat_line = dat_line;
   assign snp_dat_state = `JL2_ST_I;
-  assign snp_dat_beat  = dat_beat;
-  assign snp_dat_data  = dat_data;
+  assign snp_dat_beat = dat_beat;
+  assign snp_dat_data  = dat_beat ? head_data_reg[BEAT_BITS+:BEAT_BITS] :
+      head_data_reg[0+:BEAT_BITS];
 
   // --------------------------------------------------------------------------
   // Entry next state
@@ -448,7 +518,7 @@ module jl2_snoop #(
           rsp_data_next[i]       = l1_rsp_data;
           rsp_dirty_next[i]      = l1_rsp_data;
           dat_need_next[i]       = l1_rsp_data;
-          dat_have_next[i]       = l1_rsp_data;
+          dat_have_next[i]       = 1'b0;
           dat_beat_next[i]       = 1'b0;
         end
       end
@@ -473,8 +543,9 @@ module jl2_snoop #(
         end
       end
 
-      // snoop op data at P4
+      // snoop op data at P4, victim copy two cycles after the lookup
       if (snp_data_valid && (snp_data_entry == i[SQ_W-1:0])) dat_have_next[i] = 1'b1;
+      if (copy_wr_vld && (copy_wr_entry == i[SQ_W-1:0])) dat_have_next[i] = 1'b1;
 
       // SnpResp sent
       if (rsp_fire && rsp_onehot[i]) begin
@@ -530,14 +601,46 @@ module jl2_snoop #(
   // --------------------------------------------------------------------------
   // Data slots
   // --------------------------------------------------------------------------
-  always @(posedge clk) begin : slot_write
+  // Op data from P4 and victim copies can land in one cycle, so each writer
+  // has its own tile and a flag per entry names the tile holding the line.
+  jl2_sram_1r1w #(
+      .DEPTH(SD),
+      .WIDTH(LINE_BITS)
+  ) u_op_slots (
+      .clk    (clk),
+      .rd_en  (fetch_go && !fetch_copy),
+      .rd_addr(fetch_entry),
+      .rd_data(op_tile_rd_data),
+      .wr_en  (snp_data_valid),
+      .wr_addr(snp_data_entry),
+      .wr_data(snp_data)
+  );
+
+  jl2_sram_1r1w #(
+      .DEPTH(SD),
+      .WIDTH(LINE_BITS)
+  ) u_copy_slots (
+      .clk    (clk),
+      .rd_en  (fetch_go && fetch_copy),
+      .rd_addr(fetch_entry),
+      .rd_data(copy_tile_rd_data),
+      .wr_en  (copy_wr_vld),
+      .wr_addr(copy_wr_entry),
+      .wr_data(vb_snp_data)
+  );
+
+  always @* begin : slot_flag
     integer i;
+    slot_copy_next = slot_copy_reg;
     for (i = 0; i < SD; i = i + 1) begin
-      if (snp_data_valid && (snp_data_entry == i[SQ_W-1:0]))
-        slot_reg[i*LINE_BITS+:LINE_BITS] <= snp_data;
-      else if (l1_vb_copy && (l1_entry == i[SQ_W-1:0]))
-        slot_reg[i*LINE_BITS+:LINE_BITS] <= vb_snp_data;
+      if (snp_data_valid && (snp_data_entry == i[SQ_W-1:0])) slot_copy_next[i] = 1'b0;
+      if (copy_wr_vld && (copy_wr_entry == i[SQ_W-1:0])) slot_copy_next[i] = 1'b1;
     end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) slot_copy_reg <= {SD{1'b0}};
+    else slot_copy_reg <= slot_copy_next;
   end
 
   assign snp_crd_return = crd_return_reg;

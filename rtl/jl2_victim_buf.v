@@ -94,46 +94,45 @@ module jl2_victim_buf #(
   // ==========================================================================
   // Entry registers
   // ==========================================================================
-  reg [  VICTIMS-1:0] busy_reg;
-  reg [  VICTIMS-1:0] busy_next;
-  reg [  PHASE_W-1:0] phase_reg         [0:VICTIMS-1];
-  reg [  PHASE_W-1:0] phase_next        [0:VICTIMS-1];
-  reg [          1:0] kind_reg          [0:VICTIMS-1];
-  reg [          1:0] kind_next         [0:VICTIMS-1];
-  reg [          2:0] state_reg         [0:VICTIMS-1];
-  reg [          2:0] state_next        [0:VICTIMS-1];
-  reg [  VICTIMS-1:0] data_vld_reg;
-  reg [  VICTIMS-1:0] data_vld_next;
-  reg [  VICTIMS-1:0] beat_reg;
-  reg [  VICTIMS-1:0] beat_next;
+  reg [VICTIMS-1:0] busy_reg;
+  reg [VICTIMS-1:0] busy_next;
+  reg [PHASE_W-1:0] phase_reg         [0:VICTIMS-1];
+  reg [PHASE_W-1:0] phase_next        [0:VICTIMS-1];
+  reg [        1:0] kind_reg          [0:VICTIMS-1];
+  reg [        1:0] kind_next         [0:VICTIMS-1];
+  reg [        2:0] state_reg         [0:VICTIMS-1];
+  reg [        2:0] state_next        [0:VICTIMS-1];
+  reg [VICTIMS-1:0] data_vld_reg;
+  reg [VICTIMS-1:0] data_vld_next;
+  reg [VICTIMS-1:0] beat_reg;
+  reg [VICTIMS-1:0] beat_next;
 
   // Payload
-  reg [   LINE_W-1:0] line_reg          [0:VICTIMS-1];
-  reg [          5:0] txn_reg           [0:VICTIMS-1];
-  reg [LINE_BITS-1:0] data_reg          [0:VICTIMS-1];
+  reg [ LINE_W-1:0] line_reg          [0:VICTIMS-1];
+  reg [        5:0] txn_reg           [0:VICTIMS-1];
 
   // ==========================================================================
   // Candidates
   // ==========================================================================
-  reg                 req_cand_vld_reg;
-  reg                 req_cand_vld_next;
-  reg [    VIC_W-1:0] req_cand_reg;
-  reg [    VIC_W-1:0] req_cand_next;
-  reg                 dat_cand_vld_reg;
-  reg                 dat_cand_vld_next;
-  reg [    VIC_W-1:0] dat_cand_reg;
-  reg [    VIC_W-1:0] dat_cand_next;
-  reg                 free_vld_reg;
-  reg [    VIC_W-1:0] free_idx_reg;
+  reg               req_cand_vld_reg;
+  reg               req_cand_vld_next;
+  reg [  VIC_W-1:0] req_cand_reg;
+  reg [  VIC_W-1:0] req_cand_next;
+  reg               dat_cand_vld_reg;
+  reg               dat_cand_vld_next;
+  reg [  VIC_W-1:0] dat_cand_reg;
+  reg [  VIC_W-1:0] dat_cand_next;
+  reg               free_vld_reg;
+  reg [  VIC_W-1:0] free_idx_reg;
 
-  reg [  VICTIMS-1:0] req_pend;
-  reg [  VICTIMS-1:0] dat_pend;
-  reg [  VICTIMS-1:0] free_pend;
-  reg [  VICTIMS-1:0] visible;
+  reg [VICTIMS-1:0] req_pend;
+  reg [VICTIMS-1:0] dat_pend;
+  reg [VICTIMS-1:0] free_pend;
+  reg [VICTIMS-1:0] visible;
 
   // A line moved out by INVAL or an eviction right after its CLEAN must not
   // start a new transaction before the CLEAN Writeback data has left.
-  reg [  VICTIMS-1:0] line_busy;
+  reg [VICTIMS-1:0] line_busy;
 
   always @* begin : line_order
     integer i;
@@ -293,7 +292,6 @@ module jl2_victim_buf #(
         line_reg[i] <= alloc_line;
         txn_reg[i]  <= alloc_txn;
       end
-      if (data_valid && (data_idx == i[VIC_W-1:0])) data_reg[i] <= data;
     end
   end
 
@@ -366,10 +364,94 @@ module jl2_victim_buf #(
   end
 
   // ==========================================================================
+  // Line data tiles
+  // ==========================================================================
+  // A line is written whole into one row of both beat tiles, so back-to-back
+  // victims need one write per tile per cycle.
+  wire              copy_rd;
+  wire              pull_rd;
+  wire [ VIC_W-1:0] pull_idx;
+  wire [ VIC_W-1:0] tile_rd_idx = copy_rd ? snp_idx : pull_idx;
+  wire [BEAT_W-1:0] tile_rd_beat0;
+  wire [BEAT_W-1:0] tile_rd_beat1;
+
+  jl2_sram_1r1w #(
+      .DEPTH(VICTIMS),
+      .WIDTH(BEAT_W)
+  ) u_beat0 (
+      .clk    (clk),
+      .rd_en  (copy_rd || pull_rd),
+      .rd_addr(tile_rd_idx),
+      .rd_data(tile_rd_beat0),
+      .wr_en  (data_valid),
+      .wr_addr(data_idx),
+      .wr_data(data[0+:BEAT_W])
+  );
+
+  jl2_sram_1r1w #(
+      .DEPTH(VICTIMS),
+      .WIDTH(BEAT_W)
+  ) u_beat1 (
+      .clk    (clk),
+      .rd_en  (copy_rd || pull_rd),
+      .rd_addr(tile_rd_idx),
+      .rd_data(tile_rd_beat1),
+      .wr_en  (data_valid),
+      .wr_addr(data_idx),
+      .wr_data(data[BEAT_W+:BEAT_W])
+  );
+
+  // --------------------------------------------------------------------------
+  // Read port: snoop copy over Writeback pull
+  // --------------------------------------------------------------------------
+  // The copy reads in the cycle its snoop changes the entry state. The pull
+  // reads the next candidate a cycle ahead and retries when the copy wins.
+  reg copy_rd_reg;
+  reg fetch_vld_reg;
+  reg [VIC_W-1:0] fetch_idx_reg;
+  reg head_vld_reg;
+  reg [VIC_W-1:0] head_idx_reg;
+  reg [LINE_BITS-1:0] head_data_reg;
+  reg [LINE_BITS-1:0] snp_data_reg;
+
+  wire head_ahead_vld = fetch_vld_reg || head_vld_reg;
+  wire [VIC_W-1:0] head_ahead_idx = fetch_vld_reg ? fetch_idx_reg : head_idx_reg;
+  wire head_stale = data_valid && (data_idx == head_ahead_idx);
+  wire                 pull_want = dat_cand_vld_next &&
+      !(head_ahead_vld && !head_stale && (head_ahead_idx == dat_cand_next));
+
+  assign copy_rd  = snp_valid && is_dirty(state_reg[snp_idx]);
+  assign pull_rd  = pull_want && !copy_rd;
+  assign pull_idx = dat_cand_next;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      copy_rd_reg   <= 1'b0;
+      fetch_vld_reg <= 1'b0;
+      head_vld_reg  <= 1'b0;
+    end else begin
+      copy_rd_reg   <= copy_rd;
+      fetch_vld_reg <= pull_rd;
+      head_vld_reg  <= head_ahead_vld && !head_stale;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pull_rd) fetch_idx_reg <= pull_idx;
+    if (fetch_vld_reg) begin
+      head_idx_reg  <= fetch_idx_reg;
+      head_data_reg <= {tile_rd_beat1, tile_rd_beat0};
+    end
+    if (copy_rd_reg) snp_data_reg <= {tile_rd_beat1, tile_rd_beat0};
+  end
+
+  wire              head_ready = head_vld_reg && (head_idx_reg == dat_cand_reg);
+
+  // ==========================================================================
   // Errors
   // ==========================================================================
-  reg              err_vld_reg;
-  reg [LINE_W-1:0] err_line_reg;
+  reg               err_vld_reg;
+  reg  [LINE_W-1:0] err_line_reg;
 
   always @(posedge clk) begin
     if (!rst_n) err_vld_reg <= 1'b0;
@@ -396,20 +478,20 @@ module jl2_victim_buf #(
   assign data_vld_vec = data_vld_reg;
   assign free_valid = free_vld_reg;
   assign free_idx = free_idx_reg;
-  assign snp_data = data_reg[snp_idx];
+  assign snp_data = snp_data_reg;
 
   assign req_valid = req_live;
   assign req_op = req_cand_dirty ? `JL2_REQ_WB : `JL2_REQ_EVC;
   assign req_txn = txn_reg[req_cand_reg];
   assign req_line = line_reg[req_cand_reg];
 
-  assign dat_valid = dat_live;
+  assign dat_valid = dat_live && head_ready;
   assign dat_txn = txn_reg[dat_cand_reg];
   assign dat_line = line_reg[dat_cand_reg];
   assign dat_state = state_reg[dat_cand_reg];
   assign dat_beat = beat_reg[dat_cand_reg];
-  assign dat_data = beat_reg[dat_cand_reg] ? data_reg[dat_cand_reg][BEAT_W+:BEAT_W] :
-      data_reg[dat_cand_reg][0+:BEAT_W];
+  assign dat_data = beat_reg[dat_cand_reg] ? head_data_reg[BEAT_W+:BEAT_W] :
+      head_data_reg[0+:BEAT_W];
 
   assign err_valid = err_vld_reg;
   assign err_type = err_vld_reg ? `JL2_ERR_RSP_NOMATCH : `JL2_ERR_NONE;

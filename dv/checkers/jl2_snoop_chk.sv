@@ -36,7 +36,22 @@ module jl2_snoop_chk #(
     input logic [  SNOOP_DEPTH-1:0] dat_need_reg,
     input logic [  SNOOP_DEPTH-1:0] dat_have_reg,
     input logic [              3:0] snp_busy_count,
-    input logic [              1:0] snp_crd_return
+    input logic [              1:0] snp_crd_return,
+
+    input logic                   alloc_fire,
+    input logic [       SQ_W-1:0] alloc_idx,
+    input logic [          511:0] snp_data,
+    input logic [          511:0] vb_snp_data,
+    input logic                   copy_wr_vld,
+    input logic [       SQ_W-1:0] copy_wr_entry,
+    input logic                   fetch_go,
+    input logic [       SQ_W-1:0] fetch_entry,
+    input logic                   fetch_copy,
+    input logic                   head_vld_reg,
+    input logic [       SQ_W-1:0] head_entry_reg,
+    input logic [SNOOP_DEPTH-1:0] slot_copy_reg,
+    input logic                   snp_dat_beat,
+    input logic [          255:0] snp_dat_data
 );
 
   localparam logic [2:0] E_FREE = 3'd0;
@@ -94,6 +109,67 @@ module jl2_snoop_chk #(
 
   a_crd_return :
   assert property (@(posedge clk) disable iff (!rst_n) snp_crd_return <= 2'd2);
+
+  // --------------------------------------------------------------------------
+  // Data slots
+  // --------------------------------------------------------------------------
+  // Writes since each entry's arrival and the last line written, per tile
+  logic [SNOOP_DEPTH-1:0] wrote_op;
+  logic [SNOOP_DEPTH-1:0] wrote_copy;
+  logic [511:0] line_data[SNOOP_DEPTH];
+  longint cover_two_writes = 0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wrote_op   <= '0;
+      wrote_copy <= '0;
+    end else begin
+      if (alloc_fire) begin
+        wrote_op[alloc_idx]   <= 1'b0;
+        wrote_copy[alloc_idx] <= 1'b0;
+      end
+      if (snp_data_valid) begin
+        wrote_op[snp_data_entry]   <= 1'b1;
+        wrote_copy[snp_data_entry] <= 1'b0;
+      end
+      if (copy_wr_vld) begin
+        wrote_copy[copy_wr_entry] <= 1'b1;
+        wrote_op[copy_wr_entry]   <= 1'b0;
+      end
+    end
+    if (snp_data_valid) line_data[snp_data_entry] <= snp_data;
+    if (copy_wr_vld) line_data[copy_wr_entry] <= vb_snp_data;
+  end
+
+  // The two writers never meet on one entry
+  a_one_writer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (snp_data_valid && copy_wr_vld) |-> snp_data_entry != copy_wr_entry);
+
+  // The flag names the tile written for this snoop, and only that row is read
+  a_flag_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_go |-> (slot_copy_reg[fetch_entry] ? wrote_copy[fetch_entry] : wrote_op[fetch_entry]));
+
+  a_fetch_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_go |-> fetch_copy == slot_copy_reg[fetch_entry]);
+
+  // A beat leaves from the head, with the line written for its entry
+  a_dat_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_dat_valid |-> head_vld_reg && dat_have_reg[head_entry_reg] &&
+      snp_dat_data == (snp_dat_beat ? line_data[head_entry_reg][511:256] :
+                                      line_data[head_entry_reg][255:0]));
+
+  // Design review T4 case met
+  always @(posedge clk) begin
+    if (rst_n && snp_data_valid && copy_wr_vld) cover_two_writes <= cover_two_writes + 1;
+  end
+
+  final begin
+    $display("cover T4 snoop slot two writes same cycle: %0d", cover_two_writes);
+  end
 
   // --------------------------------------------------------------------------
   // Service bound

@@ -42,7 +42,16 @@ module jl2_victim_buf_chk #(
     input logic rsp_take,
     input logic [VIC_W-1:0] rsp_idx,
     input logic err_valid,
-    input logic [3:0] err_type
+    input logic [3:0] err_type,
+
+    input logic [511:0] data,
+    input logic [511:0] snp_data,
+    input logic [255:0] dat_data,
+    input logic [VIC_W-1:0] dat_cand_reg,
+    input logic copy_rd,
+    input logic pull_rd,
+    input logic pull_want,
+    input logic [VIC_W-1:0] tile_rd_idx
 );
 
   localparam logic [1:0] KIND_RESERVE = 2'd1;
@@ -125,6 +134,66 @@ module jl2_victim_buf_chk #(
   // Only Writeback and EvictClean leave the victim buffer
   a_req_op :
   assert property (req_valid |-> (req_op == `JL2_REQ_WB) || (req_op == `JL2_REQ_EVC));
+
+  // --------------------------------------------------------------------------
+  // Line data tiles
+  // --------------------------------------------------------------------------
+  // Lines as written, kept here to check both readers of the tiles
+  logic [511:0] line_data[VICTIMS];
+  logic [VIC_W-1:0] copy_idx_d1;
+  logic [VIC_W-1:0] copy_idx_d2;
+  logic copy_d1;
+  logic copy_d2;
+  logic data_valid_d1;
+  longint cover_copy_pull = 0;
+  longint cover_write_pair = 0;
+
+  always_ff @(posedge clk) begin
+    if (data_valid) line_data[data_idx] <= data;
+    if (!rst_n) begin
+      copy_d1 <= 1'b0;
+      copy_d2 <= 1'b0;
+    end else begin
+      copy_d1 <= copy_rd;
+      copy_d2 <= copy_d1;
+    end
+    copy_idx_d1 <= snp_idx;
+    copy_idx_d2 <= copy_idx_d1;
+  end
+
+  // A row is read only after its line was written, and never in its write cycle
+  a_read_written :
+  assert property ((copy_rd || pull_rd) |-> data_vld_vec[tile_rd_idx] &&
+                   !(data_valid && (data_idx == tile_rd_idx)));
+
+  // The copy owns the port in the cycle its snoop is applied
+  a_copy_port :
+  assert property (copy_rd |-> !pull_rd && (tile_rd_idx == snp_idx));
+
+  // The copy is on snp_data two cycles after the snoop
+  a_copy_line :
+  assert property (copy_d2 |-> snp_data == line_data[copy_idx_d2]);
+
+  // Writeback beats come from the candidate's line
+  a_pull_line :
+  assert property (dat_valid |-> dat_data == (dat_beat ? line_data[dat_cand_reg][511:256] :
+                                                         line_data[dat_cand_reg][255:0]));
+
+  // A pull that lost the port is asked again
+  a_pull_retry :
+  assert property (pull_want && copy_rd |=> pull_want || dat_valid);
+
+  // Design review T3 cases met
+  always @(posedge clk) begin
+    data_valid_d1 <= rst_n && data_valid;
+    if (rst_n && copy_rd && pull_want) cover_copy_pull <= cover_copy_pull + 1;
+    if (rst_n && data_valid && data_valid_d1) cover_write_pair <= cover_write_pair + 1;
+  end
+
+  final begin
+    $display("cover T3 victim copy and pull same cycle: %0d", cover_copy_pull);
+    $display("cover T3 victim writes consecutive cycles: %0d", cover_write_pair);
+  end
 
   // --------------------------------------------------------------------------
   // Invariants
