@@ -153,7 +153,8 @@ JL2_FLOP_RAM_BITS   1024  Largest array kept in flops
 3 Storage
 =========
 
-The tag, data, PLRU, replay and fill arrays go through ``jl2_sram_1r1w``,
+The tag, data, PLRU, replay, fill, victim data and snoop slot arrays go
+through ``jl2_sram_1r1w``,
 which has one read and one write port, returns read data the cycle after the read, and returns the old data
 when one address is read and written in the same cycle. Arrays of up to 1024
 bits are flops. Larger ones are tiled from the ASAP7 register-file macros
