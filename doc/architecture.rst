@@ -462,6 +462,19 @@ select. A blocked request or CompAck is offered again only when no other
 entry waits. Entries retire one per cycle, lowest index first, and entries
 already waiting to retire go before those that finish in the same cycle.
 
+An entry holds its line, reserved way, victim slot, primary request, phase
+and target counts. Only the P2 lookup and the way reservation compare every
+entry. Every other line compare or read serves one message at a time and
+is made once in the file. The grant data and response links each read the
+line of the entry named by their ``txn`` and compare it with the message,
+and the request, CompAck and install candidates each read their line
+through one mux. The CompAck bypass and the error report of a line lost
+after its UpgradeGrant take the line of the entry named at P3 from a
+register of the P2 lookup line, because the pipe moves every op from P2 to
+P3 without a stall and the entry named at P3 is the one that matched that
+line. ``jl2_mshr_chk`` asserts this for every install and every line-loss
+report.
+
 7 Victim buffer
 ===============
 

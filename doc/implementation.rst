@@ -361,3 +361,72 @@ from the ideal clock costs the whole insertion delay. ``jl2_snoop``, ``jl2_victi
 started.
 
 Every run used the RTL of commit 35d1fae.
+
+8 MSHR file area
+================
+
+``make synth-unit-mshr`` synthesizes ``jl2_mshr`` alone with the layout
+parameters (CAPACITY=32768, WAYS=4, MSHRS=16) from ``syn/config.mk`` and the
+ABC area script, and prints its cells, flops, area and macros. The 68,423
+cells given for 16 MSHRs in section 7.1 were measured while the RAM wrapper
+kept arrays of up to 4096 bits in flops, so the fill buffer was then two
+arrays of 4096 flops. It is now 12 ``fakeregfile_32x46`` tiles.
+
+8.1 Where the cells went
+------------------------
+
+The flow flattens the unit before mapping, so the split by logic below
+comes from a separate Yosys run of the same RTL that keeps the hierarchy
+(``read_slang --keep-hierarchy``, ``synth``, and the flow's ABC area script
+on each module). That run maps 31,592 cells against the 25,398 of the
+flattened flow, so its figures give the shares, not exact counts. The
+largest parts of the file before the change are listed below.
+
+========================================= ======= ================================
+Logic                                     Cells   Change
+========================================= ======= ================================
+Entries (16 × ``jl2_mshr_entry``)         18,800  Line compares moved out
+Grant-data and response line compares     6,900   One compare per link, on the
+                                                  entry named by ``txn``
+Request, CompAck and install line reads   1,100   CompAck bypass line from a
+                                                  register, the rest kept
+Line-loss report line, priority select    1,204   Register of the P2 line
+P2 lookup compare (16 × 42 bits)          1,200   Kept
+Queue checks (3 × ``jl2_iq_match``)       2,784   Kept
+Fill write staging (256 bits)             640     Enable removed
+========================================= ======= ================================
+
+The line compares are part of the entry figure, about 430 cells in each
+entry. Each line read is about 1,100 cells. There were four, and there are
+now five, because the grant-data and response links each read the line of
+their entry for the one compare. The lookup compare is scaled from a run
+that compared 8 of its 42 bits, and the staging figure is the difference
+in the flattened flow.
+
+After the change the same run maps 21,604 cells in all, 659 in each entry
+and 7,850 in the logic of ``jl2_mshr`` itself (9,588 before). A standalone
+entry maps to 1,095 cells before the change and 648 after.
+The P2 lookup, the queue checks and the three candidate line reads remain
+as the largest parts outside the entries. The LR hold count (7 bits) and
+the install age (4 bits) stay in every entry, because more than one entry
+can hold or age at a time.
+
+8.2 Results
+-----------
+
+The unit was synthesized by ``make synth-unit-mshr`` before the change and
+after each of its two steps, with the figures below.
+
+============================================ ======== ====== ============ ======
+RTL                                          Cells    Flops  Area         Macros
+============================================ ======== ====== ============ ======
+Before (commit d7e4256)                      25,398   2,150  4,054.6 um2  12
+Shared line compares, P3 line register       20,999   2,192  3,632.1 um2  12
+Fill write staging without enable            20,357   2,192  3,576.2 um2  12
+============================================ ======== ====== ============ ======
+
+The unit's netlist after both steps was timed at the slow corner with
+``syn/synth_timing.tcl`` through the flow's ``run`` target, as ``make
+synth`` does for whole builds, against the port budgets of section 3. Its
+worst setup slack is +372.6 ps, on the path from ``alloc_idx`` through the
+CompAck bypass select to ``ack_line`` (depth 22), with no negative slack.

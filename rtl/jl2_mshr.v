@@ -242,6 +242,10 @@ module jl2_mshr #(
   wire [MSHR_W-1:0] dat_idx = dat_txn[MSHR_W-1:0];
   wire [MSHR_W-1:0] rsp_idx = rsp_txn[MSHR_W-1:0];
 
+  // One line compare per link, on the entry named by the txn
+  wire dat_line_ok = (line_flat[dat_idx*LINE_W+:LINE_W] == dat_line);
+  wire rsp_line_ok = (line_flat[rsp_idx*LINE_W+:LINE_W] == rsp_line);
+
   // ==========================================================================
   // Entries
   // ==========================================================================
@@ -282,12 +286,12 @@ module jl2_mshr #(
           .retire_hit       (retire_pick_vld && (retire_pick == g)),
           .vic_free_hit     (vic_free_valid && (vic_free_idx == inst_vic_flat[g*VIC_W+:VIC_W])),
           .dat_hit          (dat_valid && dat_in_range && (dat_idx == g)),
-          .dat_line         (dat_line),
+          .dat_line_ok      (dat_line_ok),
           .dat_state        (dat_state),
           .dat_beat         (dat_beat),
           .rsp_hit          (rsp_valid && rsp_in_range && (rsp_idx == g)),
+          .rsp_line_ok      (rsp_line_ok),
           .rsp_op           (rsp_op),
-          .rsp_line         (rsp_line),
           .rsp_state        (rsp_state),
           .valid            (valid_vec[g]),
           .txn_busy         (txn_busy[g]),
@@ -497,6 +501,17 @@ module jl2_mshr #(
     else byp_queued_reg <= lk_queued || (iq_push_valid && (iq_push_line == lk_line));
   end
 
+  // Line of the op at P3
+  // The pipe moves every op from P2 to P3 without a stall, and an install or
+  // a line-loss report at P3 names the entry that matched its P2 line. The
+  // CompAck bypass and the loss report take the line from here, not from a
+  // read of the entry.
+  reg [LINE_W-1:0] p3_line_reg;
+
+  always @(posedge clk) begin
+    p3_line_reg <= lk_line;
+  end
+
   assign req_queued = req_byp ? byp_queued_reg : req_cand_queued;
   assign ack_queued = ack_byp ? byp_queued_reg : ack_cand_queued;
 
@@ -509,10 +524,8 @@ module jl2_mshr #(
 
   // CompAck
   assign ack_valid = ack_live || ack_byp;
-  wire [MSHR_W-1:0] ack_idx = ack_byp ? inst_done_idx : ack_cand_reg;
-
-  assign ack_txn = {{(6 - MSHR_W) {1'b0}}, ack_idx};
-  assign ack_line = line_flat[ack_idx*LINE_W+:LINE_W];
+  assign ack_txn = {{(6 - MSHR_W) {1'b0}}, (ack_byp ? inst_done_idx : ack_cand_reg)};
+  assign ack_line = ack_byp ? p3_line_reg : line_flat[ack_cand_reg*LINE_W+:LINE_W];
 
   // Install op
   assign inst_valid = inst_live;
@@ -538,7 +551,8 @@ module jl2_mshr #(
   // Fill buffer
   // ==========================================================================
   // Beats are staged one cycle before the array write to keep the line
-  // compare off the write-enable path.
+  // compare off the write-enable path. The stage loads every cycle, because
+  // it is read only when fill_wr_vld_reg is set.
   reg              fill_wr_vld_reg;
   reg              fill_wr_beat_reg;
   reg [MSHR_W-1:0] fill_wr_idx_reg;
@@ -550,11 +564,9 @@ module jl2_mshr #(
   end
 
   always @(posedge clk) begin
-    if (dat_valid) begin
-      fill_wr_beat_reg <= dat_beat;
-      fill_wr_idx_reg  <= dat_idx;
-      fill_wr_data_reg <= dat_data;
-    end
+    fill_wr_beat_reg <= dat_beat;
+    fill_wr_idx_reg  <= dat_idx;
+    fill_wr_data_reg <= dat_data;
   end
 
   jl2_sram_1r1w #(
@@ -615,18 +627,15 @@ module jl2_mshr #(
   // ==========================================================================
   reg [3:0] dat_err_comb;
   reg [3:0] rsp_err_comb;
-  reg [LINE_W-1:0] lost_line_comb;
 
   always @* begin : error_merge
     integer i;
 
-    dat_err_comb   = `JL2_ERR_NONE;
-    rsp_err_comb   = `JL2_ERR_NONE;
-    lost_line_comb = {LINE_W{1'b0}};
+    dat_err_comb = `JL2_ERR_NONE;
+    rsp_err_comb = `JL2_ERR_NONE;
     for (i = 0; i < MSHRS; i = i + 1) begin
       dat_err_comb = dat_err_comb | dat_err_flat[i*4+:4];
       rsp_err_comb = rsp_err_comb | rsp_err_flat[i*4+:4];
-      if (lost_err_flag[i]) lost_line_comb = line_flat[i*LINE_W+:LINE_W];
     end
     if (dat_valid && !dat_in_range) dat_err_comb = `JL2_ERR_DAT_NOMATCH;
     if (rsp_valid && !rsp_in_range) rsp_err_comb = `JL2_ERR_RSP_NOMATCH;
@@ -662,7 +671,7 @@ module jl2_mshr #(
   always @(posedge clk) begin
     if (rsp_err_comb != `JL2_ERR_NONE) err_rsp_line_reg <= rsp_line;
     if (dat_err_comb != `JL2_ERR_NONE) err_dat_line_reg <= dat_line;
-    if (|lost_err_flag) err_lost_line_reg <= lost_line_comb;
+    if (|lost_err_flag) err_lost_line_reg <= p3_line_reg;
   end
 
   assign err_valid = out_rsp || out_dat || out_lost;

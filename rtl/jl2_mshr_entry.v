@@ -44,14 +44,14 @@ module jl2_mshr_entry #(
     input vic_free_hit,
 
     // Inbound messages addressed to this entry
-    input              dat_hit,
-    input [LINE_W-1:0] dat_line,
-    input [       2:0] dat_state,
-    input              dat_beat,
-    input              rsp_hit,
-    input              rsp_op,
-    input [LINE_W-1:0] rsp_line,
-    input [       2:0] rsp_state,
+    input       dat_hit,
+    input       dat_line_ok,
+    input [2:0] dat_state,
+    input       dat_beat,
+    input       rsp_hit,
+    input       rsp_line_ok,
+    input       rsp_op,
+    input [2:0] rsp_state,
 
     // Entry state
     output              valid,
@@ -171,7 +171,6 @@ module jl2_mshr_entry #(
   wire kind_is_clean = (kind_reg == `JL2_MSHR_CLEAN);
 
   // Grant data
-  wire dat_line_ok = (dat_line == line_reg);
   wire dat_dup = dat_beat ? beat_got_reg[1] : beat_got_reg[0];
   wire dat_state_ok = kind_is_rs ? ((dat_state == `JL2_ST_S) || (dat_state == `JL2_ST_E)) :
       ((dat_state == `JL2_ST_E) || (dat_state == `JL2_ST_M));
@@ -185,7 +184,6 @@ module jl2_mshr_entry #(
       dat_bad ? `JL2_ERR_BAD_STATE : `JL2_ERR_NONE;
 
   // UpgradeGrant and WbAck
-  wire rsp_line_ok = (rsp_line == line_reg);
   wire upg_take = waiting && rsp_line_ok && kind_is_upg && sent_upg_reg &&
       (beat_got_reg == 2'b00) && (rsp_op == `JL2_SRSP_UPGGRANT);
   wire wback_take = waiting && rsp_line_ok && kind_is_clean && (rsp_op == `JL2_SRSP_WBACK);

@@ -32,6 +32,9 @@ module jl2_mshr_chk #(
     input logic inst_grant,
     input logic inst_done_valid,
     input logic [MSHR_W-1:0] inst_done_idx,
+    input logic line_lost_valid,
+    input logic [MSHR_W-1:0] line_lost_idx,
+    input logic [LINE_W-1:0] p3_line_reg,
     input logic retire_valid,
     input logic [MSHR_W-1:0] retire_idx,
 
@@ -99,6 +102,12 @@ module jl2_mshr_chk #(
       if (inst_grant && inst_valid) granted[inst_idx] <= 1'b1;
     end
   end
+
+  // The P2 line stands in for the line of the entry named at P3
+  a_inst_line :
+  assert property (inst_done_valid |-> line_flat[inst_done_idx*LINE_W+:LINE_W] == p3_line_reg);
+  a_lost_line :
+  assert property (line_lost_valid |-> line_flat[line_lost_idx*LINE_W+:LINE_W] == p3_line_reg);
 
   a_grant_once :
   assert property (inst_grant |-> !granted[inst_idx]);
