@@ -4,12 +4,13 @@
 `include "jl2_defs.vh"
 
 module jl2_amo_alu (
-    input  [`JL2_BEAT_BITS-1:0] old_beat,
-    input  [`JL2_BEAT_BITS-1:0] operand_beat,
-    input  [               2:0] word_index,
-    input  [   `JL2_SIZE_W-1:0] size,
-    input  [    `JL2_AMO_W-1:0] func,
-    output [`JL2_BEAT_BITS-1:0] new_beat
+    input  [ `JL2_BEAT_BITS-1:0] old_beat,
+    input  [ `JL2_BEAT_BITS-1:0] operand_beat,
+    input  [                2:0] word_index,
+    input  [    `JL2_SIZE_W-1:0] size,
+    input  [     `JL2_AMO_W-1:0] func,
+    output [ `JL2_BEAT_BITS-1:0] new_data,
+    output [`JL2_BEAT_BYTES-1:0] new_strobe
 );
 
   localparam WORD_BITS = 64;
@@ -36,8 +37,8 @@ module jl2_amo_alu (
   // --------------------------------------------------------------------------
   // Compute
   // --------------------------------------------------------------------------
-  // The add and both compares use a Kogge-Stone carry network, because the
-  // ALU now follows the bank read in the same cycle.
+  // One Kogge-Stone adder serves the add and, with the operand inverted, the
+  // compares, because the ALU follows the bank read in the same cycle.
   function automatic [WORD_BITS:0] prefix_add;
     input [WORD_BITS-1:0] x;
     input [WORD_BITS-1:0] y;
@@ -68,16 +69,15 @@ module jl2_amo_alu (
     end
   endfunction
 
-  /* verilator lint_off UNUSEDSIGNAL */  // the carry out of the add is dropped
-  wire [WORD_BITS:0] sum_full = prefix_add(a, b, 1'b0);
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [WORD_BITS:0] diff_full = prefix_add(a, ~b, 1'b1);
+  wire subtract = (func == `JL2_AMO_MIN) || (func == `JL2_AMO_MAX) || (func == `JL2_AMO_MINU) ||
+      (func == `JL2_AMO_MAXU);
+  wire [WORD_BITS:0] sum_full = prefix_add(a, b ^ {WORD_BITS{subtract}}, subtract);
   wire [WORD_BITS-1:0] sum = sum_full[WORD_BITS-1:0];
 
   // a - b carries out exactly when a >= b. With equal signs the difference
   // cannot overflow, so its sign bit decides the signed compare.
-  wire less_unsigned = !diff_full[WORD_BITS];
-  wire less_signed = (a[WORD_BITS-1] != b[WORD_BITS-1]) ? a[WORD_BITS-1] : diff_full[WORD_BITS-1];
+  wire less_unsigned = !sum_full[WORD_BITS];
+  wire less_signed = (a[WORD_BITS-1] != b[WORD_BITS-1]) ? a[WORD_BITS-1] : sum_full[WORD_BITS-1];
   reg [WORD_BITS-1:0] result;
 
   always @(*) begin
@@ -98,22 +98,12 @@ module jl2_amo_alu (
   // --------------------------------------------------------------------------
   // Insert
   // --------------------------------------------------------------------------
-  reg [`JL2_BEAT_BITS-1:0] merged;
-  reg [     WORD_BITS-1:0] new_word;
+  // The result goes to every lane, and the strobe marks the bytes it replaces.
+  wire [`JL2_BEAT_BYTES-1:0] lane_strobe = {{(`JL2_BEAT_BYTES - 8) {1'b0}}, 8'hff} << (lane * 8);
+  wire [`JL2_BEAT_BYTES-1:0] half_strobe = {(`JL2_BEAT_BYTES / 8) {high_half ? 8'hf0 : 8'h0f}};
 
-  always @(*) begin
-    new_word = old_word;
-    if (!is_word) begin
-      new_word = result;
-    end else if (high_half) begin
-      new_word[63:32] = result[31:0];
-    end else begin
-      new_word[31:0] = result[31:0];
-    end
-    merged = old_beat;
-    merged[lane*WORD_BITS+:WORD_BITS] = new_word;
-  end
-
-  assign new_beat = merged;
+  assign new_data   = is_word ? {(`JL2_BEAT_BITS / HALF_BITS) {result[HALF_BITS-1:0]}} :
+      {(`JL2_BEAT_BITS / WORD_BITS) {result}};
+  assign new_strobe = is_word ? (lane_strobe & half_strobe) : lane_strobe;
 
 endmodule

@@ -43,9 +43,11 @@ module jl2_replay_q #(
     output                   iss_error,
     input                    iss_grant,
 
-    // same-line check at P1
+    // same-line check at P1, line relations of the ops at P1 and P2
     input  [LINE_W-1:0] chk_line,
     output              chk_wait,
+    input               chk_same_park,
+    input               mid_same_park,
 
     // outcome at P3
     input                   fin_valid,
@@ -54,7 +56,9 @@ module jl2_replay_q #(
     input                   fin_token,
     input [            3:0] park_op,
     input [            5:0] park_id,
+    /* verilator lint_off UNUSEDSIGNAL */  // the byte offset below a word is not kept
     input [PADDR_WIDTH-1:0] park_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input [            2:0] park_size,
     input [            3:0] park_amo,
     input                   park_tgt_valid,
@@ -87,8 +91,8 @@ module jl2_replay_q #(
     input              vic_avail,
     input              early_wake,
 
-    // entry age, bit i*DEPTH+j set when entry j was accepted before entry i
-    output [`JL2_REPLAY_DEPTH*`JL2_REPLAY_DEPTH-1:0] older_flat
+    // entries accepted after the entry of the op at P3
+    output [`JL2_REPLAY_DEPTH-1:0] fin_younger
 );
 
   localparam DEPTH = `JL2_REPLAY_DEPTH;
@@ -113,22 +117,22 @@ module jl2_replay_q #(
   // --------------------------------------------------------------------------
   // Entry state
   // --------------------------------------------------------------------------
-  reg  [            1:0] slot_reg                               [0:DEPTH-1];
-  reg  [            3:0] op_reg                                 [0:DEPTH-1];
-  reg  [            5:0] id_reg                                 [0:DEPTH-1];
-  reg  [PADDR_WIDTH-1:0] addr_reg                               [0:DEPTH-1];
-  reg  [            2:0] size_reg                               [0:DEPTH-1];
-  reg  [            3:0] amo_reg                                [0:DEPTH-1];
-  reg                    tgt_valid_reg                          [0:DEPTH-1];
-  reg  [     MSHR_W-1:0] tgt_idx_reg                            [0:DEPTH-1];
-  reg  [            2:0] kind_reg                               [0:DEPTH-1];
-  reg  [     WIDX_W-1:0] widx_reg                               [0:DEPTH-1];
-  reg                    ready_reg                              [0:DEPTH-1];
-  reg                    armed_reg                              [0:DEPTH-1];
-  reg                    error_reg                              [0:DEPTH-1];
+  reg  [            1:0] slot_reg          [0:DEPTH-1];
+  reg  [            3:0] op_reg            [0:DEPTH-1];
+  reg  [            5:0] id_reg            [0:DEPTH-1];
+  reg  [PADDR_WIDTH-1:2] addr_reg          [0:DEPTH-1];
+  reg  [            2:0] size_reg          [0:DEPTH-1];
+  reg  [            3:0] amo_reg           [0:DEPTH-1];
+  reg                    tgt_valid_reg     [0:DEPTH-1];
+  reg  [     MSHR_W-1:0] tgt_idx_reg       [0:DEPTH-1];
+  reg  [            2:0] kind_reg          [0:DEPTH-1];
+  reg  [     WIDX_W-1:0] widx_reg          [0:DEPTH-1];
+  reg                    ready_reg         [0:DEPTH-1];
+  reg                    armed_reg         [0:DEPTH-1];
+  reg                    error_reg         [0:DEPTH-1];
   // older_reg[i][j]: entry j was accepted before entry i
-  reg  [      DEPTH-1:0] older_reg                              [0:DEPTH-1];
-  reg  [      DEPTH-1:0] same_line_reg                          [0:DEPTH-1];
+  reg  [      DEPTH-1:0] older_reg         [0:DEPTH-1];
+  reg  [      DEPTH-1:0] same_line_reg     [0:DEPTH-1];
   reg                    token_busy_reg;
   reg                    early_reg;
 
@@ -140,10 +144,12 @@ module jl2_replay_q #(
   wire [      DEPTH-1:0] eligible;
   wire [      DEPTH-1:0] eligible_drain;
   wire [      DEPTH-1:0] is_token_kind;
+  wire [      DEPTH-1:0] line_same;
   wire [      DEPTH-1:0] chk_match;
   wire [      DEPTH-1:0] park_match;
   wire [      DEPTH-1:0] mshr_free_waiting;
-  wire [     LINE_W-1:0] park_line = park_addr[PADDR_WIDTH-1:6];
+  reg  [      DEPTH-1:0] mid_same_reg;
+  reg  [      DEPTH-1:0] park_same_reg;
 
   genvar g;
   generate
@@ -181,27 +187,25 @@ module jl2_replay_q #(
           !(is_token_kind[g] && token_busy_reg);
       assign eligible_drain[g] = eligible[g] && (kind_reg[g] == WAIT_DRAIN);
 
-      assign chk_match[g] = is_wait[g] && (line == chk_line);
-      assign park_match[g] = has_line[g] && (line == park_line);
+      assign line_same[g] = (line == chk_line);
+      assign chk_match[g] = is_wait[g] && line_same[g];
+      assign park_match[g] = has_line[g] && park_same_reg[g];
     end
   endgenerate
 
   // --------------------------------------------------------------------------
   // Reservation
   // --------------------------------------------------------------------------
-  reg [RQ_W-1:0] free_idx;
+  wire [RQ_W-1:0] free_idx;
 
-  integer i1;
-  always @(*) begin
-    free_idx = {RQ_W{1'b0}};
-    for (i1 = DEPTH - 1; i1 >= 0; i1 = i1 - 1) begin
-      if (is_free[i1]) begin
-        free_idx = i1[RQ_W-1:0];
-      end
-    end
-  end
+  jl2_low_pick #(
+      .N(DEPTH)
+  ) u_free_pick (
+      .pool(is_free),
+      .any (rsv_ok),
+      .idx (free_idx)
+  );
 
-  assign rsv_ok  = |is_free;
   assign rsv_idx = free_idx;
 
   // --------------------------------------------------------------------------
@@ -228,7 +232,7 @@ module jl2_replay_q #(
   assign iss_idx = pick_idx;
   assign iss_op = op_reg[pick_idx];
   assign iss_id = id_reg[pick_idx];
-  assign iss_addr = addr_reg[pick_idx];
+  assign iss_addr = {addr_reg[pick_idx], 2'b00};
   assign iss_size = size_reg[pick_idx];
   assign iss_amo = amo_reg[pick_idx];
   assign iss_tgt_valid = tgt_valid_reg[pick_idx];
@@ -238,16 +242,37 @@ module jl2_replay_q #(
 
   assign chk_wait = |chk_match;
 
+  // One column of the age matrix serves every age check against P3
   generate
     for (g = 0; g < DEPTH; g = g + 1) begin : g_age
-      assign older_flat[g*DEPTH+:DEPTH] = older_reg[g];
+      assign fin_younger[g] = older_reg[g][fin_idx];
     end
   endgenerate
 
   // --------------------------------------------------------------------------
+  // Line compare carried to P3
+  // --------------------------------------------------------------------------
+  // The compare of the P1 line against every entry travels with its op, and
+  // the entry parked ahead of it is compared with the line relations that the
+  // pipeline already has. An entry line changes only when an op parks, so
+  // this equals a compare of the P3 line against every entry.
+  wire fin_park_now = fin_valid & fin_park;
+
+  integer i4;
+  always @(posedge clk) begin
+    mid_same_reg  <= line_same;
+    park_same_reg <= mid_same_reg;
+    for (i4 = 0; i4 < DEPTH; i4 = i4 + 1) begin
+      if (rst_n && fin_park_now && fin_idx == i4[RQ_W-1:0]) begin
+        mid_same_reg[i4]  <= chk_same_park;
+        park_same_reg[i4] <= mid_same_park;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Entry update
   // --------------------------------------------------------------------------
-  wire fin_park_now = fin_valid & fin_park;
 
   integer i3;
   integer j3;
@@ -327,7 +352,7 @@ module jl2_replay_q #(
             slot_reg[i3]      <= SLOT_WAIT;
             op_reg[i3]        <= park_op;
             id_reg[i3]        <= park_id;
-            addr_reg[i3]      <= park_addr;
+            addr_reg[i3]      <= park_addr[PADDR_WIDTH-1:2];
             size_reg[i3]      <= park_size;
             amo_reg[i3]       <= park_amo;
             tgt_valid_reg[i3] <= park_tgt_valid;

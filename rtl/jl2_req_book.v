@@ -33,10 +33,11 @@ module jl2_req_book #(
     input [ WAY_W-1:0] clean_way,
 
     // retire and victim free
-    input              retire_valid,
-    input [MSHR_W-1:0] retire_idx,
-    input              vb_free_valid,
-    input [ VIC_W-1:0] vb_free_idx,
+    input                     retire_valid,
+    input [       MSHR_W-1:0] retire_idx,
+    input                     vb_free_valid,
+    input [        VIC_W-1:0] vb_free_idx,
+    input [VICTIMS*SET_W-1:0] vb_set_flat,
 
     // LR reservation
     output              lr_valid,
@@ -45,14 +46,14 @@ module jl2_req_book #(
 
     // flags and pins seen by a lookup
     input  [ MSHR_W-1:0] lookup_idx,
-    input  [ LINE_W-1:0] lookup_line,
+    input  [  SET_W-1:0] lookup_set,
     output               lookup_clean,
     output               lookup_error,
     output [  SET_W-1:0] retire_set,
     output               pin_free,
     output [  SET_W-1:0] pin_free_set,
     output [  MSHRS-1:0] clean_busy,
-    output [VICTIMS-1:0] pin_match,
+    output [VICTIMS-1:0] pin_valid,
     output [   WAYS-1:0] pin_ways
 );
 
@@ -117,7 +118,6 @@ module jl2_req_book #(
         end
         if (retire_valid && (retire_idx == m[MSHR_W-1:0])) begin
           error_reg[m] <= 1'b0;
-          clean_reg[m] <= 1'b0;
         end
         if (mark_error && (inst_idx == m[MSHR_W-1:0])) begin
           error_reg[m] <= 1'b1;
@@ -150,9 +150,10 @@ module jl2_req_book #(
   // CLEAN pins
   // --------------------------------------------------------------------------
   // A CLEAN line stays pinned until its Writeback data leaves the victim slot,
-  // because no other transaction for the line may open before that.
+  // because no other transaction for the line may open before that. The slot
+  // stays busy while pinned, so its line in the victim buffer is the pinned
+  // line and no copy is kept here.
   reg     [VICTIMS-1:0] pin_valid_reg;
-  reg     [ LINE_W-1:0] pin_line_reg  [0:VICTIMS-1];
   reg     [  WAY_W-1:0] pin_way_reg   [0:VICTIMS-1];
 
   integer               v;
@@ -176,22 +177,18 @@ module jl2_req_book #(
   always @(posedge clk) begin
     for (w = 0; w < VICTIMS; w = w + 1) begin
       if (clean_data && (clean_vic == w[VIC_W-1:0])) begin
-        pin_line_reg[w] <= line;
-        pin_way_reg[w]  <= clean_way;
+        pin_way_reg[w] <= clean_way;
       end
     end
   end
 
   // Pinned ways of the looked-up set
-  reg [VICTIMS-1:0] pin_match_bits;
-  reg [   WAYS-1:0] pin_way_bits;
+  reg [WAYS-1:0] pin_way_bits;
 
   always @(*) begin
-    pin_match_bits = {VICTIMS{1'b0}};
-    pin_way_bits   = {WAYS{1'b0}};
+    pin_way_bits = {WAYS{1'b0}};
     for (u = 0; u < VICTIMS; u = u + 1) begin
-      pin_match_bits[u] = pin_valid_reg[u] && (pin_line_reg[u] == lookup_line);
-      if (pin_valid_reg[u] && (pin_line_reg[u][SET_W-1:0] == lookup_line[SET_W-1:0])) begin
+      if (pin_valid_reg[u] && (vb_set_flat[u*SET_W+:SET_W] == lookup_set)) begin
         pin_way_bits = pin_way_bits | ({{(WAYS - 1) {1'b0}}, 1'b1} << pin_way_reg[u]);
       end
     end
@@ -199,9 +196,9 @@ module jl2_req_book #(
 
   // A pin released by its victim slot frees a way of its set
   assign pin_free     = vb_free_valid && pin_valid_reg[vb_free_idx];
-  assign pin_free_set = pin_line_reg[vb_free_idx][SET_W-1:0];
+  assign pin_free_set = vb_set_flat[vb_free_idx*SET_W+:SET_W];
 
-  assign pin_match    = pin_match_bits;
+  assign pin_valid    = pin_valid_reg;
   assign pin_ways     = pin_way_bits;
 
 endmodule

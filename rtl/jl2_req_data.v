@@ -26,7 +26,6 @@ module jl2_req_data #(
     input [      1:0] p3_rsp_status,
     input [      1:0] p3_rsp_source,
     input             p3_rsp_two,
-    input             p3_rsp_beat,
     input [    511:0] p3_fill_data,
     input             p3_vb_data,
     input [VIC_W-1:0] p3_vb_idx,
@@ -89,7 +88,6 @@ module jl2_req_data #(
   reg [1:0] p4_rsp_status_reg;
   reg [1:0] p4_rsp_source_reg;
   reg p4_rsp_two_reg;
-  reg p4_rsp_beat_reg;
   reg [511:0] p4_fill_reg;
   reg [VIC_W-1:0] p4_vb_idx_reg;
   reg [SQ_W-1:0] p4_snp_entry_reg;
@@ -113,33 +111,29 @@ module jl2_req_data #(
   // P4 forwarding
   // --------------------------------------------------------------------------
   // Merges still at P5 and the one pushed last cycle are newer than the banks.
+  // A fill takes the beats from its own data. It never merges and never sends
+  // victim or snoop data, so those users see no difference.
+  wire from_fill = (p4_rsp_source_reg == SOURCE_FILL);
+  wire has_data = (p4_rsp_source_reg == SOURCE_BANK) || from_fill;
   wire p5_same = p5_valid_reg && (p5_set_reg == p4_set_reg) && (p5_way_reg == p4_way_reg);
   wire p6_same = p6_valid_reg && (p6_set_reg == p4_set_reg) && (p6_way_reg == p4_way_reg);
-  wire [255:0] beat0 = (p5_same && !p5_beat_reg) ? p5_data_reg :
+  wire [255:0] beat0 = from_fill ? p4_fill_reg[255:0] :
+      (p5_same && !p5_beat_reg) ? p5_data_reg :
       (p6_same && !p6_beat_reg) ? p6_data_reg : bank_data0;
-  wire [255:0] beat1 = (p5_same && p5_beat_reg) ? p5_data_reg :
+  wire [255:0] beat1 = from_fill ? p4_fill_reg[511:256] :
+      (p5_same && p5_beat_reg) ? p5_data_reg :
       (p6_same && p6_beat_reg) ? p6_data_reg : bank_data1;
   wire [255:0] own_beat = p4_beat_reg ? beat1 : beat0;
-
-  // Byte merge
-  reg [255:0] merged;
-  integer b;
-
-  always @(*) begin
-    merged = own_beat;
-    for (b = 0; b < 32; b = b + 1) begin
-      if (store_strobe[b]) begin
-        merged[b*8+:8] = store_data[b*8+:8];
-      end
-    end
-  end
+  wire [511:0] line_data = {beat1, beat0};
 
   // --------------------------------------------------------------------------
-  // AMO
+  // Byte merge and AMO
   // --------------------------------------------------------------------------
   // The ALU works at P4 on the forwarded beat and its result is registered,
-  // so neither the merge forwarding nor the response sees an ALU output.
-  wire [255:0] amo_beat;
+  // so neither the merge forwarding nor the response sees an ALU output. Its
+  // result bytes go through the same byte merge as store data.
+  wire [255:0] amo_data;
+  wire [31:0] amo_strobe;
 
   jl2_amo_alu u_amo (
       .old_beat    (own_beat),
@@ -147,25 +141,36 @@ module jl2_req_data #(
       .word_index  (p4_word_reg),
       .size        (p4_size_reg),
       .func        (p4_amo_func_reg),
-      .new_beat    (amo_beat)
+      .new_data    (amo_data),
+      .new_strobe  (amo_strobe)
   );
+
+  wire    [255:0] merge_data = p4_amo_reg ? amo_data : store_data;
+  wire    [ 31:0] merge_strobe = p4_amo_reg ? amo_strobe : store_strobe;
+  reg     [255:0] merged;
+  integer         b;
+
+  always @(*) begin
+    merged = own_beat;
+    for (b = 0; b < 32; b = b + 1) begin
+      if (merge_strobe[b]) begin
+        merged[b*8+:8] = merge_data[b*8+:8];
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Responses
   // --------------------------------------------------------------------------
-  wire [511:0] line_data = {beat1, beat0};
-  wire [511:0] rsp_line = (p4_rsp_source_reg == SOURCE_FILL) ? p4_fill_reg : line_data;
-  wire         has_data = (p4_rsp_source_reg == SOURCE_BANK) || (p4_rsp_source_reg == SOURCE_FILL);
-
   assign rsp_valid  = p4_rsp_reg;
   assign rsp_id     = p4_rsp_id_reg;
   assign rsp_status = p4_rsp_status_reg;
-  assign rsp_data   = !has_data ? 256'd0 : p4_rsp_beat_reg ? rsp_line[511:256] : rsp_line[255:0];
-  assign rsp_beat   = p4_rsp_beat_reg;
+  assign rsp_data   = has_data ? own_beat : 256'd0;
+  assign rsp_beat   = p4_beat_reg;
   assign rsp_last   = !p4_rsp_two_reg;
   assign rsp2_valid = p4_rsp_reg && p4_rsp_two_reg;
-  assign rsp2_data  = p4_rsp_beat_reg ? rsp_line[255:0] : rsp_line[511:256];
-  assign rsp2_beat  = !p4_rsp_beat_reg;
+  assign rsp2_data  = p4_beat_reg ? beat0 : beat1;
+  assign rsp2_beat  = !p4_beat_reg;
 
   assign vb_valid   = p4_vb_reg;
   assign vb_idx     = p4_vb_idx_reg;
@@ -222,14 +227,13 @@ module jl2_req_data #(
     p4_rsp_status_reg <= p3_rsp_status;
     p4_rsp_source_reg <= p3_rsp_source;
     p4_rsp_two_reg    <= p3_rsp_two;
-    p4_rsp_beat_reg   <= p3_rsp_beat;
     p4_fill_reg       <= p3_fill_data;
     p4_vb_idx_reg     <= p3_vb_idx;
     p4_snp_entry_reg  <= p3_snp_entry;
     p5_set_reg        <= p4_set_reg;
     p5_way_reg        <= p4_way_reg;
     p5_beat_reg       <= p4_beat_reg;
-    p5_data_reg       <= p4_amo_reg ? amo_beat : merged;
+    p5_data_reg       <= merged;
     p6_set_reg        <= p5_set_reg;
     p6_way_reg        <= p5_way_reg;
     p6_beat_reg       <= p5_beat_reg;

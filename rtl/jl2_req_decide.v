@@ -108,12 +108,10 @@ module jl2_req_decide #(
     output reg              apply_done,
     output reg              iq_drop,
     output reg              inv_notice,
-    output reg [LINE_W-1:0] inv_line,
     output reg              rsp,
     output reg [       1:0] rsp_status,
     output reg [       1:0] rsp_source,
     output reg              rsp_two,
-    output reg              rsp_beat,
     output reg [       1:0] rsp_used,
     output reg              merge,
     output reg              amo,
@@ -261,43 +259,6 @@ module jl2_req_decide #(
   wire writable = state_m || state_e;
 
   // --------------------------------------------------------------------------
-  // Row edits
-  // --------------------------------------------------------------------------
-  function automatic [ROW_W-1:0] set_entry;
-    input [ROW_W-1:0] base;
-    input [WAY_W-1:0] way;
-    input [TAG_W-1:0] tag;
-    input [2:0] state;
-    reg [ROW_W-1:0] result;
-    integer e;
-    begin
-      result = base;
-      for (e = 0; e < WAYS; e = e + 1) begin
-        if (way == e[WAY_W-1:0]) begin
-          result[e*ENTRY_W+:ENTRY_W] = {tag, state};
-        end
-      end
-      set_entry = result;
-    end
-  endfunction
-
-  function automatic [ROW_W-1:0] clear_state;
-    input [ROW_W-1:0] base;
-    input [WAY_W-1:0] way;
-    reg [ROW_W-1:0] result;
-    integer e;
-    begin
-      result = base;
-      for (e = 0; e < WAYS; e = e + 1) begin
-        if (way == e[WAY_W-1:0]) begin
-          result[e*ENTRY_W+:3] = `JL2_ST_I;
-        end
-      end
-      clear_state = result;
-    end
-  endfunction
-
-  // --------------------------------------------------------------------------
   // Index widening
   // --------------------------------------------------------------------------
   function automatic [WIDX_W-1:0] widen_mshr;
@@ -334,6 +295,34 @@ module jl2_req_decide #(
   endfunction
 
   // --------------------------------------------------------------------------
+  // Row edits
+  // --------------------------------------------------------------------------
+  // Each op writes at most one entry of the row, so the branches below give
+  // only its way and state, and one edit of the row follows the decision.
+  reg [WAY_W-1:0] edit_way;
+  reg [      2:0] edit_state;
+  reg             edit_keep_tag;
+
+  task automatic write_entry;
+    input [WAY_W-1:0] way;
+    input [2:0] state;
+    begin
+      edit_way      = way;
+      edit_state    = state;
+      edit_keep_tag = 1'b0;
+    end
+  endtask
+
+  task automatic clear_entry;
+    input [WAY_W-1:0] way;
+    begin
+      edit_way      = way;
+      edit_state    = `JL2_ST_I;
+      edit_keep_tag = 1'b1;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Decision
   // --------------------------------------------------------------------------
   reg perform_state;
@@ -363,8 +352,8 @@ module jl2_req_decide #(
   task automatic do_evict_victim;
     begin
       if (victim_valid) begin
+        clear_entry(plru_way);
         tag_write      = 1'b1;
-        tag_row        = clear_state(row, plru_way);
         read_beats     = 2'b11;
         read_way       = plru_way;
         kill           = 1'b1;
@@ -378,7 +367,6 @@ module jl2_req_decide #(
         evict          = 1'b1;
         vb_data        = 1'b1;
         inv_notice     = 1'b1;
-        inv_line       = victim_line;
         lr_clear       = lr_victim;
       end
     end
@@ -434,7 +422,9 @@ module jl2_req_decide #(
     plru_touch     = 1'b0;
     plru_touch_way = hit_way;
     tag_write      = 1'b0;
-    tag_row        = row;
+    edit_way       = hit_way;
+    edit_state     = `JL2_ST_I;
+    edit_keep_tag  = 1'b0;
     read_beats     = 2'b00;
     read_way       = hit_way;
     fill_write     = 1'b0;
@@ -472,12 +462,10 @@ module jl2_req_decide #(
     apply_done     = 1'b0;
     iq_drop        = 1'b0;
     inv_notice     = 1'b0;
-    inv_line       = op_line;
     rsp            = 1'b0;
     rsp_status     = `JL2_RSP_OKAY;
     rsp_source     = SOURCE_NONE;
     rsp_two        = 1'b0;
-    rsp_beat       = beat;
     rsp_used       = 2'd0;
     merge          = 1'b0;
     amo            = 1'b0;
@@ -577,7 +565,7 @@ module jl2_req_decide #(
               end
               if (state_e && (is_store || is_amo || is_sc)) begin
                 tag_write = 1'b1;
-                tag_row   = set_entry(row, hit_way, op_tag, `JL2_ST_M);
+                write_entry(hit_way, `JL2_ST_M);
               end
               lr_set   = is_lr;
               lr_clear = is_sc;
@@ -607,8 +595,8 @@ module jl2_req_decide #(
                 vb_alloc_kind = VB_RESERVE;
               end else begin
                 do_okay();
+                write_entry(hit_way, `JL2_ST_I);
                 tag_write      = 1'b1;
-                tag_row        = set_entry(row, hit_way, op_tag, `JL2_ST_I);
                 read_beats     = 2'b11;
                 kill           = 1'b1;
                 vb_alloc       = 1'b1;
@@ -655,14 +643,13 @@ module jl2_req_decide #(
           inst_done      = 1'b1;
           rsp            = inst_prim_valid;
           rsp_used       = inst_prim_valid ? 2'd1 : 2'd0;
-          rsp_beat       = op_beat;
           plru_touch_way = inst_way;
           read_way       = inst_way;
           kill_way       = inst_way;
           case (inst_kind)
             `JL2_INST_FILL: begin
+              write_entry(inst_way, inst_state);
               tag_write  = 1'b1;
-              tag_row    = set_entry(row, inst_way, op_tag, inst_state);
               fill_write = 1'b1;
               kill       = 1'b1;
               iq_drop    = 1'b1;
@@ -679,8 +666,7 @@ module jl2_req_decide #(
             `JL2_INST_UPGRADE: begin
               // An owner keeps its dirty data, so O always upgrades to M
               tag_write = 1'b1;
-              tag_row = set_entry(row, inst_way, op_tag,
-                                  (way_state[inst_way] == `JL2_ST_O) ? `JL2_ST_M : inst_state);
+              write_entry(inst_way, (way_state[inst_way] == `JL2_ST_O) ? `JL2_ST_M : inst_state);
               iq_drop = 1'b1;
               inv_notice = iq_hit;
               plru_touch = 1'b1;
@@ -702,8 +688,7 @@ module jl2_req_decide #(
                   (way_state[inst_way] == `JL2_ST_M || way_state[inst_way] == `JL2_ST_O)) begin
                 vb_alloc_state = way_state[inst_way];
                 tag_write = 1'b1;
-                tag_row = set_entry(row, inst_way, op_tag,
-                                    (way_state[inst_way] == `JL2_ST_M) ? `JL2_ST_E : `JL2_ST_S);
+                write_entry(inst_way, (way_state[inst_way] == `JL2_ST_M) ? `JL2_ST_E : `JL2_ST_S);
               end else begin
                 vb_alloc_state = `JL2_ST_I;
               end
@@ -733,9 +718,9 @@ module jl2_req_decide #(
               snp_data = (hit_state == `JL2_ST_O) || (hit_state == `JL2_ST_M);
               snp_dirty = snp_data;
             end
+            write_entry(hit_way, snp_state);
             read_beats = snp_data ? 2'b11 : 2'b00;
             tag_write  = (snp_state != hit_state);
-            tag_row    = set_entry(row, hit_way, op_tag, snp_state);
             lr_clear   = reserved;
             if (snp_state == `JL2_ST_I) begin
               kill       = 1'b1;
@@ -751,8 +736,8 @@ module jl2_req_decide #(
         CLASS_APPLY: begin
           apply_done = 1'b1;
           if (hit && apply_live) begin
+            write_entry(hit_way, `JL2_ST_I);
             tag_write  = 1'b1;
-            tag_row    = set_entry(row, hit_way, op_tag, `JL2_ST_I);
             kill       = 1'b1;
             inv_notice = 1'b1;
             line_lost  = lk_hit;
@@ -766,6 +751,24 @@ module jl2_req_decide #(
     if (!rsp) begin
       rsp_used = 2'd0;
       rsp_two  = 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Row edit
+  // --------------------------------------------------------------------------
+  // A snoop that keeps its state writes its own entry back unchanged, so the
+  // row differs from the one read only where the tag write is set.
+  integer e;
+  always @(*) begin
+    tag_row = row;
+    for (e = 0; e < WAYS; e = e + 1) begin
+      if (tag_write && (edit_way == e[WAY_W-1:0])) begin
+        tag_row[e*ENTRY_W+:3] = edit_state;
+        if (!edit_keep_tag) begin
+          tag_row[e*ENTRY_W+3+:TAG_W] = op_tag;
+        end
+      end
     end
   end
 

@@ -53,7 +53,7 @@ module jl2_req_lookup #(
     input               book_clean,
     input               book_error,
     input [  MSHRS-1:0] clean_busy,
-    input [VICTIMS-1:0] pin_match,
+    input [VICTIMS-1:0] pin_valid,
     input [   WAYS-1:0] pin_ways,
     input               lr_valid,
     input [ LINE_W-1:0] lr_line,
@@ -136,12 +136,14 @@ module jl2_req_lookup #(
   // --------------------------------------------------------------------------
   // Victim buffer and invalidation queue compares
   // --------------------------------------------------------------------------
+  // A pinned CLEAN slot holds its line in the victim buffer, so one compare
+  // per slot serves both.
   integer c;
   always @(*) begin
     vb_hit = 1'b0;
     vb_idx = {VIC_W{1'b0}};
     for (c = 0; c < VICTIMS; c = c + 1) begin
-      if ((vb_valid_vec[c] && (vb_line_flat[c*LINE_W+:LINE_W] == line)) || pin_match[c]) begin
+      if ((vb_valid_vec[c] || pin_valid[c]) && (vb_line_flat[c*LINE_W+:LINE_W] == line)) begin
         vb_hit = 1'b1;
         vb_idx = c[VIC_W-1:0];
       end

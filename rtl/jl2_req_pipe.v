@@ -415,12 +415,10 @@ module jl2_req_pipe #(
   reg p3_snp_dirty_reg;
   reg p3_snp_redo_reg;
   reg p3_inv_notice_reg;
-  reg [LINE_W-1:0] p3_inv_line_reg;
   reg p3_rsp_reg;
   reg [1:0] p3_rsp_status_reg;
   reg [1:0] p3_rsp_source_reg;
   reg p3_rsp_two_reg;
-  reg p3_rsp_beat_reg;
   reg [1:0] p3_rsp_used_reg;
   reg p3_merge_reg;
   reg p3_amo_op_reg;
@@ -442,19 +440,20 @@ module jl2_req_pipe #(
   // An op that parks at P3 takes every younger op of its line along. A replay
   // may be older than the op parking ahead of it, so ages are compared.
   localparam RQ_DEPTH = `JL2_REPLAY_DEPTH;
-  wire [RQ_DEPTH*RQ_DEPTH-1:0] rq_older_flat;
+  wire [RQ_DEPTH-1:0] rq_p3_younger;
   wire p3_parks = p3_valid_reg && (p3_class_reg == CLASS_CORE) && p3_park_reg;
-  wire p1_younger = rq_older_flat[p1_slot_reg*RQ_DEPTH+p3_slot_reg];
-  wire p2_younger = rq_older_flat[p2_slot_reg*RQ_DEPTH+p3_slot_reg];
+  wire p1_younger = rq_p3_younger[p1_slot_reg];
+  wire p2_younger = rq_p3_younger[p2_slot_reg];
   // At P0 the line compare is made on each source before the grant, so the
   // grant only selects a result.
   wire core_same_line = (core_creq_addr[PADDR_WIDTH-1:6] == p3_line);
-  wire replay_same_line = (rq_iss_addr[PADDR_WIDTH-1:6] == p3_line) &&
-      rq_older_flat[rq_iss_idx*RQ_DEPTH+p3_slot_reg];
+  wire replay_same_line = (rq_iss_addr[PADDR_WIDTH-1:6] == p3_line) && rq_p3_younger[rq_iss_idx];
   wire p0_behind = p3_parks && ((sel_core && core_same_line) || (sel_rq && replay_same_line));
-  wire p1_behind = p1_behind_reg || (p3_parks && (p1_line == p3_line) && p1_younger) ||
+  wire p1_same_p3 = (p1_line == p3_line);
+  wire p2_same_p3 = (p2_line == p3_line);
+  wire p1_behind = p1_behind_reg || (p3_parks && p1_same_p3 && p1_younger) ||
       (!p1_replay_reg && rq_chk_wait);
-  wire p2_behind = p2_behind_reg || (p3_parks && (p2_line == p3_line) && p2_younger);
+  wire p2_behind = p2_behind_reg || (p3_parks && p2_same_p3 && p2_younger);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -549,7 +548,7 @@ module jl2_req_pipe #(
   wire book_clean;
   wire book_error;
   wire [MSHRS-1:0] clean_busy;
-  wire [VICTIMS-1:0] pin_match;
+  wire [VICTIMS-1:0] pin_valid;
   wire [WAYS-1:0] pin_ways;
 
   // Tags: the array returns the old row on a same-cycle write
@@ -631,7 +630,7 @@ module jl2_req_pipe #(
       .book_clean(book_clean),
       .book_error(book_error),
       .clean_busy(clean_busy),
-      .pin_match(pin_match),
+      .pin_valid(pin_valid),
       .pin_ways(pin_ways),
       .lr_valid(lr_valid),
       .lr_line(lr_line),
@@ -710,12 +709,10 @@ module jl2_req_pipe #(
   wire d_apply_done;
   wire d_iq_drop;
   wire d_inv_notice;
-  wire [LINE_W-1:0] d_inv_line;
   wire d_rsp;
   wire [1:0] d_rsp_status;
   wire [1:0] d_rsp_source;
   wire d_rsp_two;
-  wire d_rsp_beat;
   wire [1:0] d_rsp_used;
   wire d_merge;
   wire d_amo;
@@ -819,12 +816,10 @@ module jl2_req_pipe #(
       .apply_done        (d_apply_done),
       .iq_drop           (d_iq_drop),
       .inv_notice        (d_inv_notice),
-      .inv_line          (d_inv_line),
       .rsp               (d_rsp),
       .rsp_status        (d_rsp_status),
       .rsp_source        (d_rsp_source),
       .rsp_two           (d_rsp_two),
-      .rsp_beat          (d_rsp_beat),
       .rsp_used          (d_rsp_used),
       .merge             (d_merge),
       .amo               (d_amo),
@@ -989,12 +984,10 @@ module jl2_req_pipe #(
     p3_apply_done_reg     <= d_apply_done;
     p3_iq_drop_reg        <= d_iq_drop;
     p3_inv_notice_reg     <= d_inv_notice;
-    p3_inv_line_reg       <= d_inv_line;
     p3_rsp_reg            <= d_rsp;
     p3_rsp_status_reg     <= d_rsp_status;
     p3_rsp_source_reg     <= d_rsp_source;
     p3_rsp_two_reg        <= d_rsp_two;
-    p3_rsp_beat_reg       <= d_rsp_beat;
     p3_rsp_used_reg       <= d_rsp_used;
     p3_merge_reg          <= d_merge;
     p3_amo_op_reg         <= d_amo;
@@ -1155,13 +1148,23 @@ module jl2_req_pipe #(
   assign iq_drop_valid          = p3_valid_reg && (p3_iq_drop_reg || p3_silent);
   assign iq_drop_line           = p3_silent ? p3_vb_line_reg : p3_drop_line_reg;
 
+  // The decision names one line for the notice and the victim slot
   assign core_inv_valid         = p3_valid_reg && p3_inv_notice_reg;
-  assign core_inv_line          = p3_inv_line_reg;
+  assign core_inv_line          = p3_vb_line_reg;
   assign core_rsp_release       = p3_valid_reg ? (p3_rsv_reg - p3_rsp_used_reg) : 2'd0;
 
   // ==========================================================================
   // LR reservation, CLEAN pins and MSHR flags
   // ==========================================================================
+  wire [VICTIMS*SET_W-1:0] vb_set_flat;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < VICTIMS; slot = slot + 1) begin : g_vb_set
+      assign vb_set_flat[slot*SET_W+:SET_W] = vb_line_flat[slot*LINE_W+:SET_W];
+    end
+  endgenerate
+
   jl2_req_book #(
       .WAYS       (WAYS),
       .SET_W      (SET_W),
@@ -1187,18 +1190,19 @@ module jl2_req_pipe #(
       .retire_idx   (mshr_retire_idx),
       .vb_free_valid(vb_free_valid),
       .vb_free_idx  (vb_free_idx),
+      .vb_set_flat  (vb_set_flat),
       .lr_valid     (lr_valid),
       .lr_line      (lr_line),
       .lr_release   (mshr_lr_release),
       .lookup_idx   (mshr_lk_idx),
-      .lookup_line  (p2_line),
+      .lookup_set   (p2_set),
       .lookup_clean (book_clean),
       .lookup_error (book_error),
       .retire_set   (retire_set),
       .pin_free     (pin_free),
       .pin_free_set (pin_free_set),
       .clean_busy   (clean_busy),
-      .pin_match    (pin_match),
+      .pin_valid    (pin_valid),
       .pin_ways     (pin_ways)
   );
 
@@ -1239,6 +1243,8 @@ module jl2_req_pipe #(
       .iss_grant     (sel_rq),
       .chk_line      (p1_line),
       .chk_wait      (rq_chk_wait),
+      .chk_same_park (p1_same_p3),
+      .mid_same_park (p2_same_p3),
       .fin_valid     (fin_valid),
       .fin_idx       (p3_slot_reg),
       .fin_park      (p3_park_reg),
@@ -1271,7 +1277,7 @@ module jl2_req_pipe #(
       .mshr_avail    (|(mshr_free_vec & ~clean_busy)),
       .vic_avail     (|vb_free_vec),
       .early_wake    (p1_valid_reg && (p1_class_reg == CLASS_INST)),
-      .older_flat    (rq_older_flat)
+      .fin_younger   (rq_p3_younger)
   );
 
   // ==========================================================================
@@ -1298,7 +1304,6 @@ module jl2_req_pipe #(
       .p3_rsp_status(p3_rsp_status_reg),
       .p3_rsp_source(p3_rsp_source_reg),
       .p3_rsp_two   (p3_rsp_two_reg),
-      .p3_rsp_beat  (p3_rsp_beat_reg),
       .p3_fill_data (mshr_fill_rd_data),
       .p3_vb_data   (p3_valid_reg && p3_vb_data_reg && !p3_silent),
       .p3_vb_idx    (p3_vb_idx_reg),

@@ -4,25 +4,29 @@
 `include "jl2_defs.vh"
 
 module jl2_replay_q_chk #(
-    parameter int DEPTH = `JL2_REPLAY_DEPTH,
-    parameter int RQ_W  = $clog2(`JL2_REPLAY_DEPTH)
+    parameter int DEPTH       = `JL2_REPLAY_DEPTH,
+    parameter int RQ_W        = $clog2(`JL2_REPLAY_DEPTH),
+    parameter int PADDR_WIDTH = 48
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             rsv_ok,
-    input logic [ RQ_W-1:0] rsv_idx,
-    input logic             rsv_take,
-    input logic             iss_valid,
-    input logic [ RQ_W-1:0] iss_idx,
-    input logic             iss_token,
-    input logic             iss_grant,
-    input logic             fin_valid,
-    input logic [ RQ_W-1:0] fin_idx,
-    input logic             fin_token,
-    input logic [      1:0] slot_reg      [DEPTH],
-    input logic [DEPTH-1:0] older_reg     [DEPTH],
-    input logic [DEPTH-1:0] same_line_reg [DEPTH],
-    input logic             token_busy_reg
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   rsv_ok,
+    input logic [       RQ_W-1:0] rsv_idx,
+    input logic                   rsv_take,
+    input logic                   iss_valid,
+    input logic [       RQ_W-1:0] iss_idx,
+    input logic                   iss_token,
+    input logic                   iss_grant,
+    input logic                   fin_valid,
+    input logic [       RQ_W-1:0] fin_idx,
+    input logic                   fin_token,
+    input logic [            1:0] slot_reg      [DEPTH],
+    input logic [      DEPTH-1:0] older_reg     [DEPTH],
+    input logic [      DEPTH-1:0] same_line_reg [DEPTH],
+    input logic                   token_busy_reg,
+    input logic [PADDR_WIDTH-1:2] addr_reg      [DEPTH],
+    input logic [PADDR_WIDTH-1:0] park_addr,
+    input logic [      DEPTH-1:0] park_same_reg
 );
 
   localparam logic [1:0] SLOT_FREE = 2'd0;
@@ -112,6 +116,18 @@ module jl2_replay_q_chk #(
   a_line_symmetric :
   assert property (@(posedge clk) disable iff (!rst_n) !line_bad);
 
+  // --------------------------------------------------------------------------
+  // Carried line compare equals a direct compare at P3
+  // --------------------------------------------------------------------------
+  logic [DEPTH-1:0] park_same_direct;
+  always_comb begin
+    for (int a = 0; a < DEPTH; a++)
+    park_same_direct[a] = (addr_reg[a][PADDR_WIDTH-1:6] == park_addr[PADDR_WIDTH-1:6]);
+  end
+
+  a_park_same :
+  assert property (@(posedge clk) disable iff (!rst_n) park_same_reg == park_same_direct);
+
 endmodule
 
-bind jl2_replay_q jl2_replay_q_chk u_replay_q_chk (.*);
+bind jl2_replay_q jl2_replay_q_chk #(.PADDR_WIDTH(PADDR_WIDTH)) u_replay_q_chk (.*);

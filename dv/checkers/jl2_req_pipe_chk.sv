@@ -7,48 +7,58 @@ module jl2_req_pipe_chk #(
     parameter int MSHRS   = 16,
     parameter int VICTIMS = 8,
     parameter int MSHR_W  = 4,
-    parameter int VIC_W   = 3
+    parameter int VIC_W   = 3,
+    parameter int LINE_W  = 42
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               sel_inst,
-    input logic               sel_snoop,
-    input logic               sel_rq,
-    input logic               sel_core,
-    input logic               sel_apply,
-    input logic               core_creq_valid,
-    input logic               core_creq_grant,
-    input logic               mshr_inst_valid,
-    input logic               mshr_inst_grant,
-    input logic               snp_op_valid,
-    input logic               snp_op_grant,
-    input logic               iq_apply_valid,
-    input logic               iq_apply_grant,
-    input logic               mshr_inst_done_valid,
-    input logic               snp_done_valid,
-    input logic               snp_done_data,
-    input logic               snp_data_valid,
-    input logic               iq_apply_done_valid,
-    input logic               mshr_alloc_valid,
-    input logic [ MSHR_W-1:0] mshr_alloc_idx,
-    input logic [  MSHRS-1:0] mshr_free_vec,
-    input logic               vb_alloc_valid,
-    input logic [  VIC_W-1:0] vb_alloc_idx,
-    input logic [        1:0] vb_alloc_kind,
-    input logic [VICTIMS-1:0] vb_free_vec,
-    input logic               vb_data_valid,
-    input logic [        1:0] core_rsp_reserve,
-    input logic [        1:0] core_rsp_release,
-    input logic               core_rsp_valid,
-    input logic               core_rsp2_valid,
-    input logic               dc_wb_push_valid,
-    input logic               dc_wb_hold,
-    input logic               dc_wr_en_any,
-    input logic               mshr_tgt_park_valid,
-    input logic               mshr_tgt_done_valid,
-    input logic               lr_hold_reg,
-    input logic               lr_valid_reg,
-    input logic               p3_copies_agree
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      sel_inst,
+    input logic                      sel_snoop,
+    input logic                      sel_rq,
+    input logic                      sel_core,
+    input logic                      sel_apply,
+    input logic                      core_creq_valid,
+    input logic                      core_creq_grant,
+    input logic                      mshr_inst_valid,
+    input logic                      mshr_inst_grant,
+    input logic                      snp_op_valid,
+    input logic                      snp_op_grant,
+    input logic                      iq_apply_valid,
+    input logic                      iq_apply_grant,
+    input logic                      mshr_inst_done_valid,
+    input logic                      snp_done_valid,
+    input logic                      snp_done_data,
+    input logic                      snp_data_valid,
+    input logic                      iq_apply_done_valid,
+    input logic                      mshr_alloc_valid,
+    input logic [        MSHR_W-1:0] mshr_alloc_idx,
+    input logic [         MSHRS-1:0] mshr_free_vec,
+    input logic                      vb_alloc_valid,
+    input logic [         VIC_W-1:0] vb_alloc_idx,
+    input logic [               1:0] vb_alloc_kind,
+    input logic [       VICTIMS-1:0] vb_free_vec,
+    input logic                      vb_data_valid,
+    input logic [               1:0] core_rsp_reserve,
+    input logic [               1:0] core_rsp_release,
+    input logic                      core_rsp_valid,
+    input logic                      core_rsp2_valid,
+    input logic                      dc_wb_push_valid,
+    input logic                      dc_wb_hold,
+    input logic                      dc_wr_en_any,
+    input logic                      mshr_tgt_park_valid,
+    input logic                      mshr_tgt_done_valid,
+    input logic                      lr_hold_reg,
+    input logic                      lr_valid_reg,
+    input logic                      p3_copies_agree,
+    input logic                      fill_at_p4,
+    input logic                      p4_merge,
+    input logic [       VICTIMS-1:0] pin_valid,
+    input logic                      pin_take,
+    input logic [         VIC_W-1:0] pin_take_idx,
+    input logic [        LINE_W-1:0] pin_take_line,
+    input logic                      vb_free_valid,
+    input logic [         VIC_W-1:0] vb_free_idx,
+    input logic [VICTIMS*LINE_W-1:0] vb_line_flat
 );
 
   localparam logic [1:0] VB_RESERVE = 2'd1;
@@ -139,6 +149,31 @@ module jl2_req_pipe_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) p3_copies_agree);
 
   // --------------------------------------------------------------------------
+  // Fill data at P4 stands in for the bank beats
+  // --------------------------------------------------------------------------
+  a_fill_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_at_p4 |-> !(p4_merge || vb_data_valid || snp_data_valid));
+
+  // --------------------------------------------------------------------------
+  // A pinned victim slot keeps the pinned line
+  // --------------------------------------------------------------------------
+  logic [LINE_W-1:0] pin_line[VICTIMS];
+  always_ff @(posedge clk) begin
+    if (pin_take) pin_line[pin_take_idx] <= pin_take_line;
+  end
+
+  for (genvar v = 0; v < VICTIMS; v++) begin : g_pin
+    a_pin_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pin_valid[v] |-> (!vb_free_vec[v] || (vb_free_valid && vb_free_idx == VIC_W'(v))));
+
+    a_pin_line :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pin_valid[v] |-> vb_line_flat[v*LINE_W+:LINE_W] == pin_line[v]);
+  end
+
+  // --------------------------------------------------------------------------
   // Coverage
   // --------------------------------------------------------------------------
   c_hold_push :
@@ -153,11 +188,18 @@ bind jl2_req_pipe jl2_req_pipe_chk #(
     .MSHRS  (MSHRS),
     .VICTIMS(VICTIMS),
     .MSHR_W (MSHR_W),
-    .VIC_W  (VIC_W)
+    .VIC_W  (VIC_W),
+    .LINE_W (LINE_W)
 ) u_req_pipe_chk (
     .dc_wr_en_any(|dc_wr_en),
     .lr_hold_reg(u_book.lr_hold_reg),
     .lr_valid_reg(u_book.lr_valid_reg),
+    .fill_at_p4(u_data.from_fill),
+    .p4_merge(u_data.p4_merge_reg),
+    .pin_valid(u_book.pin_valid_reg),
+    .pin_take(u_book.clean_data),
+    .pin_take_idx(u_book.clean_vic),
+    .pin_take_line(u_book.line),
     .p3_copies_agree(
         (p3_tag_set_reg == p3_addr_reg[6+:SET_W]) &&
         (p3_data_set_reg == p3_addr_reg[6+:SET_W]) &&
