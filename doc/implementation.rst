@@ -361,3 +361,80 @@ from the ideal clock costs the whole insertion delay. ``jl2_snoop``, ``jl2_victi
 started.
 
 Every run used the RTL of commit 35d1fae.
+
+8 Request pipeline area
+=======================
+
+``make synth-unit-req_pipe`` synthesizes ``jl2_req_pipe`` alone from
+``syn/config.mk`` with the layout parameters (CAPACITY=32768, WAYS=4, every
+other parameter at its default, so MSHRS=16) and the ABC area script, and
+prints its cells, flops, area and macros. Its netlist and logs are written
+to ``build/syn/unit_req_pipe``. To find where the cells go, the unit was
+also synthesized once with its module boundaries kept (the flow's
+``SYNTH_HIERARCHICAL=1``). Boundaries stop optimization across modules, so
+that run maps to 46,973 cells against 44,276 flattened.
+
+The cells of each module in that run, on the RTL of commit d7e4256, are
+listed below with the flops of the flattened netlist and the largest cones
+found in them.
+
+============== ====== ===== ==================================================
+Module         Cells  Flops Largest cones
+============== ====== ===== ==================================================
+jl2_replay_q   14,672 1,810 Two compares of every entry line (42 bits), one
+                            against the P1 line and one against the P3 line.
+                            Entry fields with their write enables. Issue
+                            read of 73 bits from 16 entries
+jl2_req_data   10,010 1,089 Forwarding of two 256-bit beats, byte merge,
+                            AMO insert and response beat selects, each a
+                            256- or 512-bit mux with its select buffers
+jl2_req_pipe   5,130  963   Three reads of one bit from the 256-bit age
+(own logic)                 matrix, P3 registers and line copies, tag row
+                            forwarding
+jl2_amo_alu    5,004  0     Two 64-bit Kogge-Stone adders (add and
+                            subtract) and a 256-bit lane insert
+jl2_req_decide 3,368  0     Seven copies of the 152-bit tag row, one per
+                            row edit of the decision, and their priority
+                            mux
+jl2_req_book   3,321  612   A copy of every CLEAN pin line (8 x 42 flops)
+                            and its compare against the P2 line
+jl2_req_lookup 3,051  0     Victim-buffer and invalidation-queue line
+                            compares
+jl2_plru       2,408  410   PLRU array of 128 x 3 flops and its read mux
+============== ====== ===== ==================================================
+
+About 1,100 of the flattened cells are buffers between ports that carry
+the same net, and the ports of the unit keep them: the fill data goes from
+``mshr_fill_rd_data`` to ``dc_wr_data`` (512), and ``vb_data`` and
+``snp_data`` carry one line (512).
+
+The cones were cut in two steps, each measured by ``make
+synth-unit-req_pipe``. None of them changes a port or the cycle in which
+anything happens at one.
+
+==== ============================================================ ==========
+Step Change                                                       Cells
+==== ============================================================ ==========
+0    RTL of commit d7e4256                                        44,276
+1    The pinned line of a CLEAN is read from the victim buffer,   39,053
+     which holds it while the slot is pinned, and one compare per
+     slot serves both the victim and the pin match. The P3 line
+     compare of the replay queue is carried from its P1 compare,
+     corrected by the line relations that the pipeline already
+     has. The tag row is edited once from a way and a state. The
+     replay queue picks its free slot with ``jl2_low_pick``, and
+     the book no longer clears the CLEAN flag at retire
+2    One adder serves the AMO add and compares. AMO results pass  37,262
+     the byte merge of stores as data and strobes. Fill data
+     enters the P4 beats, so the response reuses the merge beat.
+     One column of the age matrix, at the P3 slot, serves the
+     three age checks. Replay entries drop the two address bits
+     below the word
+==== ============================================================ ==========
+
+After step 2 the unit has 4,552 flops, 5,310.8 um2 and 7 macros
+(``fakeregfile_32x46``), against 4,888 flops and 6,107.1 um2 before.
+Bound assertions check that each change is invisible: the carried replay
+compare equals a direct one (``jl2_replay_q_chk``), a pinned victim slot is
+busy and keeps the pinned line, and fill data at P4 never meets a merge,
+victim data or snoop data (``jl2_req_pipe_chk``).

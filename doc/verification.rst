@@ -1775,6 +1775,38 @@ Survived   4     26, 47, 92, 96
 Gone       4     3, 14, 39, 40
 ========== ===== ===================================================================
 
+The area work on ``jl2_req_pipe`` (section 8 of the synthesis and layout
+document) removed the lines of rows 23 (section 11.5.1) and 97, the
+compare of a copied pin line against the lookup line, which is now made on
+the line that the victim buffer holds. Both are recorded as gone. The other
+rows on the pipeline files were moved to their new line numbers, each
+checked to hold its old text. One draw of two rows per changed file
+(``FIRST_ID=140 dv/mutants/draw.sh 2 jinju-l2 <file>``, the next file from
+142 on) was made on the seven changed files, and the rows that fell on new
+logic were kept. They were run by ``dv/mutants/run.sh 141 152`` and are
+listed below. The draws on ``jl2_req_lookup.v``, ``jl2_req_decide.v``,
+``jl2_req_data.v``, ``jl2_req_book.v`` and ``jl2_replay_q.v`` fell only on
+unchanged lines and were not kept.
+
+==== ======================== =============================== ===============
+Row  Line                     Change                          Result
+==== ======================== =============================== ===============
+141  ``jl2_req_pipe.v:450``   A reissued request counts as    survived
+                              the line of the op parking at   partial_store
+                              P3 when its line differs
+152  ``jl2_amo_alu.v:80``     The signed compare takes the    killed by amo
+                              sign of a when the signs agree
+==== ======================== =============================== ===============
+
+Row 141 parks reissued requests of other lines behind a parking op and lets
+a younger reissued request of the same line pass it. On a copy with the row
+applied, every line of the test lists for builds one and two and seed 1 of
+tiny/rand_2c passed. Seed 2 of tiny/rand_2c failed, with a LOAD that
+returned a value older than one its cache had read before (reference model
+error in cycle 41130). ``dv/mutants/run.sh`` runs seed 1 only, so the row
+stays a survivor until a directed test of a reissue that meets a parking
+op of its line is written.
+
 Rows 29 and 31 target the invalidation queue and were run on build two,
 seed 1, against tests that need an entry to stay queued, each on a copy
 with the row applied, by hand on the RTL of commit 23b172d and by
@@ -1889,6 +1921,11 @@ stays valid at its retire (line 372 of ``jl2_mshr_entry.v``, ``if
 to depth 12 and the induction failed at a_retire_clear. A BMC of the
 same copy to depth 24 failed a_retire_clear in step 23 (166 s), and its
 pdr job ended without a result at its 1,200 s limit.
+
+The clear of ``clean_reg[m]`` at retire, the line of row 23, has since
+been removed from ``jl2_req_book``, because this invariant shows that it
+is never seen. Row 23 is recorded as gone. ``make formal-book`` still
+proves the three properties, now on the design without the clear.
 
 11.6 Gate-level tests
 ---------------------
