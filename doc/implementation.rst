@@ -438,3 +438,10 @@ Bound assertions check that each change is invisible: the carried replay
 compare equals a direct one (``jl2_replay_q_chk``), a pinned victim slot is
 busy and keeps the pinned line, and fill data at P4 never meets a merge,
 victim data or snoop data (``jl2_req_pipe_chk``).
+
+``make synth-layout`` on the RTL of commit b020188, which holds both steps,
+mapped the layout build to 178,587 cells, 23,684 flops, 35,661.9 um2 and 57
+macros, with a worst setup slack of +606.8 ps at WC and no negative slack.
+The worst endpoints are still the APB read from ``s_apb_paddr`` to
+``s_apb_prdata`` (depth 11). The default build was not synthesized on
+that RTL.
