@@ -148,19 +148,22 @@ JL2_SRSP_DEPTH      2     Inbound response queue
 JL2_INSTALL_AGE     8     Cycles after which an install op beats snoop ops once
 JL2_IQ_AGE_LIMIT    64    Cycles after which a queued invalidation is promoted
 JL2_LR_HOLD_LIMIT   64    Longest CompAck hold after an LR grant
-JL2_FLOP_RAM_BITS   1024  Largest array kept in flops
+JL2_FLOP_RAM_BITS   384   Largest array kept in flops
 =================== ===== ======================================================
 
 3 Storage
 =========
 
-The tag, data, PLRU, replay and fill arrays go through ``jl2_sram_1r1w``,
-which has one read and one write port, returns read data the cycle after the read, and returns the old data
-when one address is read and written in the same cycle. Arrays of up to 1024
-bits are flops. Larger ones are tiled from the ASAP7 register-file macros
-(``fakeregfile_128x64`` for 128 rows or more, ``fakeregfile_64x64`` above
-32 rows, ``fakeregfile_32x46`` otherwise), whose behavioural models are
-used only in simulation. Contents are never reset.
+The tag, data, PLRU, replay and fill arrays and the core response queue go
+through ``jl2_sram_1r1w``, which has one read and one write port, returns
+read data the cycle after the read, and returns the old data when one
+address is read and written in the same cycle. Arrays of up to 384 bits
+(JL2_FLOP_RAM_BITS) are flops. Larger ones are tiled from the ASAP7
+register-file macros (``fakeregfile_128x64`` for 128 rows or more,
+``fakeregfile_64x64`` above 32 rows, ``fakeregfile_32x46`` otherwise), whose
+behavioural models are used only in simulation. Contents are never reset.
+In simulation every model row starts from its own random value, or from X
+in Icarus, so a read of a row that was never written shows in the data.
 
 The arrays of the default build are listed below.
 
@@ -175,16 +178,60 @@ PLRU               SETS × (WAYS − 1)      512 × 7       Register-file tiles
 Replay queue data  16 × 288               4608          Register-file tiles
 Fill buffer (×2)   MSHRS × 256, one per   16 × 256      Register-file tiles
                    beat
+Core response      4 × 266, even and odd  4 × 266       Register-file tiles
+queue (×2)         slots
 Victim data        VICTIMS × 512          4096          Flops
 Snoop data slots   SNOOP_DEPTH × 512      4096          Flops
 Write buffer       8 × 256                2048          Flops
+Forwarded beats    2 × 256                512           Flops
 ================== ====================== ============= ==========================
 
 In the default build a data bank takes 64 ``fakeregfile_128x64`` tiles, a
 tag copy 20 and the PLRU array 4. The replay queue data takes 7
-``fakeregfile_32x46`` tiles and each fill buffer 6. The victim data, snoop
-data slots and write buffer are registers inside their units and do not go
-through the wrapper.
+``fakeregfile_32x46`` tiles, each fill buffer 6 and each half of the core
+response queue 6. The victim data and snoop data slots are registers inside
+their units and do not go through the wrapper.
+
+The core response queue holds eight slots of {id, status, beat, last, data}
+(266 bits), even slots in one tile and odd slots in the other. P4 can hand
+over two beats in one cycle (a 64-byte hit behind another), and those go to
+consecutive slots, so each tile takes at most one write. While the queue
+holds a beat, the tiles read the head slot and the slot after it, one in
+each tile, so the head that follows this cycle's pop is read whether or not
+the core takes a beat, and the port register is refilled every cycle. A
+slot read in the cycle it is written returns its old contents. When a beat
+becomes the head in the cycle it is written (the queue empties with this
+cycle's pop), it is also kept in a bypass register, which supplies the head
+for the next cycle. A beat that finds the queue empty and the port register
+free goes straight to the port register as before, so a load hit still
+answers in 5 cycles (section 12.2). The tile outputs reach the port only
+through the port register.
+
+The write buffer and the two forwarded beats of ``jl2_data_ctrl`` stay
+flops. In one cycle the buffer is read by both beats of a 64-byte access, by
+up to four bank drains and by a merge that lands in a drain's cycle, far
+more reads than a one-read tile has. The forwarded beats are two pipeline
+registers, one per beat, not an addressed array.
+
+The flop limit lies below the smallest array meant for tiles, one beat of
+two victim entries or two snoop slots (2 × 256 bits in a build with
+VICTIMS=2 or SNOOP_DEPTH=2), and at the PLRU array of the layout build
+(128 × 3 bits), the largest array that stays in flops. No other array of the
+default or layout build lies between 384 and 1024 bits, the earlier limit,
+so the lower limit moves nothing else in the synthesized builds. In the
+small build it turns the PLRU array (256 × 3) and the fill buffers (4 × 256)
+into tiles, and in the formal build (CAPACITY=256) the data banks and fill
+buffers (2 × 256 each). Those two builds are simulated and proved only.
+
+A tile with few rows is not smaller than flops. Six ``fakeregfile_32x46``
+tiles (102 um2 each by their LEF) hold a 2 × 256 array whose flops take
+about 154 um2 before their enables and read mux, so the small build's
+2-entry arrays would cost area if synthesized. At four rows the tiles
+already gain, because the enables and read muxes of the flops go as well.
+With its response queue in tiles, ``jl2_core_if`` of the layout build went
+from 2,516.0 to 2,201.7 um2 (``make synth-unit-core_if``, macros at their
+Liberty area), or to about 2,440 um2 with the tiles counted at their LEF
+size.
 
 A tag entry holds the tag and a 3-bit state (I, S, E, O, M as in the
 interface encodings). Both tag copies take the same whole-row write in the

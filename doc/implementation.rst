@@ -41,7 +41,7 @@ flow places and routes within the run time and memory of one machine.
 2 Register-file macros
 ======================
 
-``jl2_sram_1r1w`` keeps arrays of up to 1024 bits (``JL2_FLOP_RAM_BITS``) as
+``jl2_sram_1r1w`` keeps arrays of up to 384 bits (``JL2_FLOP_RAM_BITS``) as
 flops and builds larger ones from the ASAP7 register-file macros ``fakeregfile_128x64``,
 ``fakeregfile_64x64`` and ``fakeregfile_32x46``. Synthesis treats the macros
 as black boxes. Their LEF and Liberty views come from the platform through
@@ -145,8 +145,8 @@ from a register in the default build is the data bank write address, from
 (+1071.9 ps, depth 12). In the layout build it runs within
 ``jl2_req_data`` from the P5 set register to the P5 data register
 (+1186.2 ps, depth 32). The macro counts include the MSHR fill buffers,
-which are register-file tiles since the flop limit of ``jl2_sram_1r1w`` is
-1024 bits, and in the default build the PLRU array (4 tiles).
+which are register-file tiles because they exceed the flop limit of
+``jl2_sram_1r1w``, and in the default build the PLRU array (4 tiles).
 
 The layout build was synthesized once more by ``make synth-layout`` on the
 RTL of commit c4caed6, which adds to fbc8660 the free-slot pick at P2 with
@@ -269,7 +269,7 @@ jl2_mshr       MSHRS=4                      68,423      19,973      0
 jl2_snoop      SNOOP_DEPTH=2                40,212      13,251      0
 jl2_victim_buf defaults                     32,607      32,607      0
 jl2_data_ctrl  defaults                     30,400      30,400      32
-jl2_core_if    defaults                     17,074      17,074      0
+jl2_core_if    defaults                     9,586       9,586       12
 jl2_fabric_if  defaults                     6,383       6,383       0
 jl2_inv_queue  defaults                     3,191       3,191       0
 jl2_regs       defaults                     657         657         0
@@ -281,7 +281,20 @@ laid out whole at MSHRS=4 to match ``jl2_mshr``, although it stays slightly
 above 40,000 cells. Its size hardly depends on MSHRS and it was not split.
 The macros are ``fakeregfile_128x64`` tiles in ``jl2_data_ctrl`` and
 ``jl2_tag_array`` and ``fakeregfile_32x46`` tiles in the replay queue of
-``jl2_req_pipe``.
+``jl2_req_pipe`` and the response queue of ``jl2_core_if``.
+
+The response queue of ``jl2_core_if`` moved from flops into two halves of
+six ``fakeregfile_32x46`` tiles each. The unit's figures before and after,
+as printed by ``make synth-unit-core_if``, are listed below.
+
+============== ======= ====== ========== ======
+RTL            Cells   Flops  Area (um2) Macros
+============== ======= ====== ========== ======
+Queue in flops 17,074  3,186  2,516.0    0
+Queue in tiles 9,586   1,325  2,201.7    12
+============== ======= ====== ========== ======
+
+The area counts the tiles at their Liberty area (82.4 um2 each).
 
 7.2 Floorplan settings
 ----------------------

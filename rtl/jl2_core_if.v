@@ -82,6 +82,9 @@ module jl2_core_if #(
   localparam RSPQ_DEPTH = `JL2_RSPQ_DEPTH;
   localparam RSPQ_PTR_W = $clog2(RSPQ_DEPTH);
   localparam RSPQ_CNT_W = RSPQ_PTR_W + 1;
+  localparam RSPQ_HALF = RSPQ_DEPTH / 2;
+  localparam RSPQ_ROW_W = RSPQ_PTR_W - 1;
+  localparam [RSPQ_CNT_W-1:0] RSPQ_ONE = 1;
   localparam BEAT_W = `JL2_BEAT_BITS;
   localparam STRB_W = `JL2_BEAT_BYTES;
   localparam ID_W = `JL2_CORE_ID_W;
@@ -307,7 +310,6 @@ module jl2_core_if #(
   // ==========================================================================
   // Response buffer and port register
   // ==========================================================================
-  reg [RSP_ENTRY_W-1:0] rspq_reg[0:RSPQ_DEPTH-1];
   reg [RSPQ_PTR_W-1:0] rspq_wr_ptr_reg;
   reg [RSPQ_PTR_W-1:0] rspq_rd_ptr_reg;
   reg [RSPQ_CNT_W-1:0] rspq_count_reg;
@@ -319,6 +321,8 @@ module jl2_core_if #(
   reg avail3_reg;
   reg port_valid_reg;
   reg [RSP_ENTRY_W-1:0] port_entry_reg;
+  reg head_bypass_reg;
+  reg [RSP_ENTRY_W-1:0] bypass_entry_reg;
 
   wire [RSP_ENTRY_W-1:0] own_entry = {
     head_entry[REQ_W-KIND_W-`JL2_OP_W-1-:ID_W],
@@ -350,7 +354,6 @@ module jl2_core_if #(
   wire                   write0 = port_take_new ? new1_valid : new0_valid;
   wire [RSP_ENTRY_W-1:0] write0_entry = port_take_new ? new1_entry : new0_entry;
   wire                   write1 = ~port_take_new & new1_valid;
-  wire [ RSPQ_PTR_W-1:0] wr_ptr_plus1 = rspq_wr_ptr_reg + 1'b1;
 
   wire [            1:0] beats_in = {1'b0, rsp_valid} + {1'b0, rsp2_valid};
   wire [            1:0] writes = {1'b0, write0} + {1'b0, write1};
@@ -380,12 +383,68 @@ module jl2_core_if #(
     reserved_next = unreserved_next + {{(RSPQ_CNT_W - 2) {1'b0}}, rsp_reserve};
   end
 
+  // --------------------------------------------------------------------------
+  // Payload tiles, even and odd slots
+  // --------------------------------------------------------------------------
+  // Two beats of one cycle land in consecutive slots, so each tile takes at
+  // most one write. The odd tile reads the row of the head or of the slot
+  // after it, whichever is odd, and the even tile the other, so the head
+  // after this cycle's pop is read without waiting on the port's ready.
+  wire                   wr_odd = rspq_wr_ptr_reg[0];
+  wire [ RSPQ_ROW_W-1:0] wr_row = rspq_wr_ptr_reg[RSPQ_PTR_W-1:1];
+  wire [ RSPQ_ROW_W-1:0] wr_row_plus1 = wr_row + 1'b1;
+  wire [ RSPQ_ROW_W-1:0] rd_row = rspq_rd_ptr_reg[RSPQ_PTR_W-1:1];
+  wire [ RSPQ_ROW_W-1:0] rd_row_next = rd_row + {{(RSPQ_ROW_W - 1) {1'b0}}, rspq_rd_ptr_reg[0]};
+  wire                   rspq_rd_en = ~rspq_empty;
+
+  wire                   even_wr_en = wr_odd ? write1 : write0;
+  wire [ RSPQ_ROW_W-1:0] even_wr_row = wr_odd ? wr_row_plus1 : wr_row;
+  wire [RSP_ENTRY_W-1:0] even_wr_entry = wr_odd ? new1_entry : write0_entry;
+  wire                   odd_wr_en = wr_odd ? write0 : write1;
+  wire [RSP_ENTRY_W-1:0] odd_wr_entry = wr_odd ? write0_entry : new1_entry;
+  wire [RSP_ENTRY_W-1:0] even_rd_entry;
+  wire [RSP_ENTRY_W-1:0] odd_rd_entry;
+
+  jl2_sram_1r1w #(
+      .DEPTH(RSPQ_HALF),
+      .WIDTH(RSP_ENTRY_W)
+  ) u_rspq_even (
+      .clk    (clk),
+      .rd_en  (rspq_rd_en),
+      .rd_addr(rd_row_next),
+      .rd_data(even_rd_entry),
+      .wr_en  (even_wr_en),
+      .wr_addr(even_wr_row),
+      .wr_data(even_wr_entry)
+  );
+
+  jl2_sram_1r1w #(
+      .DEPTH(RSPQ_HALF),
+      .WIDTH(RSP_ENTRY_W)
+  ) u_rspq_odd (
+      .clk    (clk),
+      .rd_en  (rspq_rd_en),
+      .rd_addr(rd_row),
+      .rd_data(odd_rd_entry),
+      .wr_en  (odd_wr_en),
+      .wr_addr(wr_row),
+      .wr_data(odd_wr_entry)
+  );
+
+  // --------------------------------------------------------------------------
+  // Prefetched head
+  // --------------------------------------------------------------------------
+  // A slot written in the cycle it is read returns its old contents, so the
+  // written beat is kept aside when it becomes the head. That happens only
+  // when the queue is empty after this cycle's pop.
+  wire rspq_drained = rspq_empty | ((rspq_count_reg == RSPQ_ONE) & rspq_pop);
+  wire head_bypass_next = write0 & rspq_drained;
+  wire [RSP_ENTRY_W-1:0] rspq_head_entry = head_bypass_reg ? bypass_entry_reg :
+      rspq_rd_ptr_reg[0] ? odd_rd_entry : even_rd_entry;
+
   always @(posedge clk) begin
-    if (write0) begin
-      rspq_reg[rspq_wr_ptr_reg] <= write0_entry;
-    end
-    if (write1) begin
-      rspq_reg[wr_ptr_plus1] <= new1_entry;
+    if (head_bypass_next) begin
+      bypass_entry_reg <= write0_entry;
     end
   end
 
@@ -399,6 +458,7 @@ module jl2_core_if #(
       avail2_reg      <= 1'b0;
       avail3_reg      <= 1'b0;
       port_valid_reg  <= 1'b0;
+      head_bypass_reg <= 1'b0;
     end else begin
       rspq_wr_ptr_reg <= rspq_wr_ptr_reg + {{(RSPQ_PTR_W - 2) {1'b0}}, writes};
       rspq_rd_ptr_reg <= rspq_rd_ptr_reg + {{(RSPQ_PTR_W - 1) {1'b0}}, rspq_pop};
@@ -407,6 +467,7 @@ module jl2_core_if #(
       avail1_reg      <= avail_next[0];
       avail2_reg      <= avail_next[1];
       avail3_reg      <= avail_next[2];
+      head_bypass_reg <= head_bypass_next;
       if (port_free) begin
         port_valid_reg <= rspq_pop | port_take_new;
       end
@@ -415,7 +476,7 @@ module jl2_core_if #(
 
   always @(posedge clk) begin
     if (rspq_pop) begin
-      port_entry_reg <= rspq_reg[rspq_rd_ptr_reg];
+      port_entry_reg <= rspq_head_entry;
     end else if (port_take_new) begin
       port_entry_reg <= new0_entry;
     end

@@ -30,7 +30,13 @@ module jl2_core_if_chk (
     input logic         fence_pending_reg,
     input logic [  5:0] in_flight_reg,
     input logic [  3:0] rspq_count_reg,
-    input logic [  3:0] reserved_reg
+    input logic [  3:0] reserved_reg,
+    input logic [  2:0] rspq_wr_ptr_reg,
+    input logic [  2:0] rspq_rd_ptr_reg,
+    input logic         rspq_pop,
+    input logic         write0,
+    input logic         write1,
+    input logic         head_bypass_reg
 );
 
   localparam int RSPQ_DEPTH = `JL2_RSPQ_DEPTH;
@@ -80,6 +86,59 @@ module jl2_core_if_chk (
   a_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(reserved_reg) + int'(rspq_count_reg) <= RSPQ_DEPTH);
+
+  // --------------------------------------------------------------------------
+  // Response queue
+  // --------------------------------------------------------------------------
+  a_rspq_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(rspq_count_reg) <= RSPQ_DEPTH);
+
+  a_rspq_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rspq_count_reg[2:0] == 3'(rspq_wr_ptr_reg - rspq_rd_ptr_reg));
+
+  a_rspq_pop_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) rspq_pop |-> rspq_count_reg != '0);
+
+  a_rspq_second_write :
+  assert property (@(posedge clk) disable iff (!rst_n) write1 |-> write0);
+
+  // Slots written in the previous cycle
+  logic       write0_reg;
+  logic       write1_reg;
+  logic [2:0] first_slot_reg;
+
+  always_ff @(posedge clk) begin
+    write0_reg     <= write0;
+    write1_reg     <= write1;
+    first_slot_reg <= rspq_wr_ptr_reg;
+  end
+
+  wire head_written = write0_reg && (first_slot_reg == rspq_rd_ptr_reg);
+  wire second_head = write1_reg && (3'(first_slot_reg + 3'd1) == rspq_rd_ptr_reg);
+
+  // The tiles return a slot's old contents in the cycle it is written, so
+  // the head must come from the bypass register exactly then.
+  a_rspq_head_bypass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_bypass_reg == (rspq_count_reg != '0 && head_written));
+
+  a_rspq_second_not_head :
+  assert property (@(posedge clk) disable iff (!rst_n) rspq_count_reg != '0 |-> !second_head);
+
+  // Review T1 counts, printed at the end of the run
+  int two_writes_count = 0;
+  int head_bypass_count = 0;
+
+  always_ff @(posedge clk) begin
+    if (rst_n && write0 && write1) two_writes_count <= two_writes_count + 1;
+    if (rst_n && head_bypass_reg) head_bypass_count <= head_bypass_count + 1;
+  end
+
+  final begin
+    $display("cover T1 response queue two writes same cycle: %0d", two_writes_count);
+    $display("cover T1 response head bypass: %0d", head_bypass_count);
+  end
 
   // --------------------------------------------------------------------------
   // Response port

@@ -121,7 +121,7 @@
 `define JL2_INSTALL_AGE    8
 `define JL2_IQ_AGE_LIMIT   64
 `define JL2_LR_HOLD_LIMIT  64
-`define JL2_FLOP_RAM_BITS  1024
+`define JL2_FLOP_RAM_BITS  384
 `define JL2_DATA_BANKS     4
 
 // ----------------------------------------------------------------------------
