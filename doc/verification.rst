@@ -91,8 +91,10 @@ credits, and protocol errors that they inject are then expected.
 The reference model (``dv/ref/jl2_ref.c``) is linked over DPI and fed by one
 scoreboard per cache (``dv/ref/jl2_sb.sv``), which monitors only the core
 ports: accepted requests, response transfers and line-loss notices, with the
-cycle number. Store data is unique per 4-byte word, so a returned value
-names its write. For each word the model keeps the writes with their
+cycle number. Writes are serialized per byte. A store creates one write for
+each byte its strobe selects, and an AMO or SC one for each byte of its
+operand, so partial stores need no merge in the model and any strobe can be
+used on any line. For each byte the model keeps the writes with their
 acceptance and response cycles, and a write *W1* is known to come before
 *W2* when:
 
@@ -102,16 +104,27 @@ acceptance and response cycles, and a write *W1* is known to come before
 - a read of *W2*'s cache accepted after *W1* returned *W2*, or a read
   returned *W1* and *W2* is a later write of the same cache.
 
-The relation is kept transitively closed, and a cycle in it is an error. A
-read (a LOAD, or any word of an LR or AMO beat) that returns *W* fails when
-a write *X* known to follow *W* must be visible to it:
+The relation is kept transitively closed, and a cycle in it is an error.
+Orders are inferred from a read only when exactly one write produced the
+returned byte, so tests use varied data. A read (every byte of a LOAD, LR or
+AMO beat) that returns *W* fails when a write *X* known to follow *W* must
+be visible to it:
 
 - *X* is a write of the reader's cache accepted before the read,
 - for LR and AMO, *X* responded before the read was accepted,
-- for LOAD, *X* responded before a FENCE of the reader's cache was
-  accepted, and the FENCE responded before the read was accepted,
-- for LOAD, *X* responded more than the stale limit before the read was
-  accepted (1024 cycles by default, set with ``jl2_ref_set_stale_limit``).
+- for LOAD, *X* responded before the read was accepted and no stale window
+  of the reading cache covers *X*.
+
+A stale window of cache *C* on line *L* opens in the cycle in which an
+invalidation of *L* enters the queue of *C* and closes at the next line-loss
+notice of *L* by *C* (section 7.3 of the interface specification). The queue
+is mirrored from ``jl2_sys_iq_chk`` and the notices from the scoreboard. A
+window covers *X* for a LOAD of *C* when it opened no later than the
+response of *X*, the LOAD was accepted before it closed, and no FENCE of *C*
+accepted while it was open responded before the LOAD was accepted. A LOAD
+may therefore return the bytes of *L* as they stood when the window opened,
+and nothing older. With IQ_DEPTH 0 no window opens, so no stale read is
+allowed.
 
 A read also never returns a value older than one its cache read before, a
 value that no write produced, or the value of a write accepted after the
@@ -123,12 +136,28 @@ accepted. The model accepts an SC failure in any case. Malformed requests
 must answer ERROR and well-formed ones never, and a 64-byte LOAD returns the
 addressed beat first.
 
-The stale allowance of the model is a time bound and is looser than the
-window of the interface specification (section 7.3), which closes at the
-line-loss notice. A reset of the whole system clears the model. A line is
-seeded from the home memory on its first access after reset, and at the end
-of a test the home memory, read after all lines have been taken by INVAL,
-must hold per word a write that no other write is known to follow.
+A write is retired once a later write of its byte has been complete for
+1,024 cycles before the oldest open read, so a stale read from a window
+longer than that fails as a value that no write produced. A reset of the
+whole system clears the model. A line is seeded from the home memory on its
+first access after reset, and at the end of a test the home memory, read
+after all lines have been taken by INVAL, must hold per byte a write that no
+other write is known to follow.
+
+The model counts the figures below, which the random tests print.
+
+==================================== ==============================================
+Figure                               Counted
+==================================== ==============================================
+Loads checked                        LOAD responses whose bytes were checked
+Partial stores on shared lines       STOREs without a full strobe to a line that
+                                     more than one cache has accessed since reset,
+                                     by the state of the line in the writer's tags
+                                     at acceptance (I, S, E, O, M)
+Stale reads allowed                  LOAD beats with a byte that no current write
+                                     explains, passed because a window covered it
+Stale windows                        Lines entering an invalidation queue
+==================================== ==============================================
 
 The same file holds the ownership check. For each cache it mirrors the
 core tag copy (``jl2_coh_chk``), the victim buffer (``jl2_sys_vb_chk``) and
@@ -619,7 +648,8 @@ Test                    Shows                                        Build (seed
 rand_4c                 Random loads, stores, AMOs and LR/SC from    four (1 2 3 4)
                         four caches on few lines and sets, checked
                         by the reference model, the ownership check
-                        and home memory
+                        and home memory. Stores to the shared lines
+                        take full, word and byte strobes
 rand_2c                 The same random traffic from two caches at   tiny (1 2)
                         the formal size (2 sets, 2 ways, 2 MSHRs),
                         so that misses, evictions and snoops collide
@@ -767,6 +797,34 @@ IQ_DEPTH 0, 1, 4 and 8 (fence_mp on small, iq1, sets4k and two) and at
 on sets64. The directed tests evict_dirty, snp_s_inv_full and snp_victim
 also run on sets64 and sets4k.
 
+Each cache of rand_4c and rand_2c runs 1,500 operations (``+OPS``) in two
+halves, with a reset of the whole system in the middle of the first half.
+Every operation picks a line of one pool in three sets, and set 0 holds
+WAYS + 2 of the lines, so every line is shared and set 0 overflows its ways.
+At most six operations of a cache are outstanding. The mix is listed below.
+
+=================== ======= ==================================================
+Operation           Share   Detail
+=================== ======= ==================================================
+LOAD                25%     32 or 64 bytes
+STORE, full beat    12%     Unique word values
+STORE, partial      13%     One byte, an aligned halfword, a half beat,
+                            scattered bytes or whole words, one in five each,
+                            with random data
+AMO                 14%     Random function, 32 or 64 bits
+LR and SC           8%      After the cache drains, sometimes a LOAD between
+PREFETCH_W          6%
+FENCE               8%
+CLEAN               7%
+INVAL               7%
+=================== ======= ==================================================
+
+The test prints the loads checked, the partial stores to shared lines by
+the state of the line in the writer's tags at acceptance, the stale reads
+allowed and the stale windows opened, all counted by the reference model
+(section 4). Without ``+IQ_LOAD`` it fails when no load was checked or no
+partial store found its line in S, O or M.
+
 The tests of CLEAN and INVAL, of the error capture, of the LR hold, of the
 aged install, of register access right after reset and of the RAM tiles
 (``dv/tests/tests_maint.svh``) are listed below with the builds and seeds of
@@ -909,7 +967,7 @@ eviction of the line by the same cache can reach the home before that
 request, so only the Writebacks and EvictCleans after the operation's last
 ReadUnique or Upgrade are counted as its own. A quiet operation must leave
 the line as listed below, and the home memory
-must hold, per word, a write that no other write is known to follow in the
+must hold, per byte, a write that no other write is known to follow in the
 reference model. A CLEAN on a claimed line is then loaded again, which must
 hit and return the memory value.
 

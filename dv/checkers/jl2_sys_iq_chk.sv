@@ -41,7 +41,7 @@ module jl2_sys_iq_chk #(
   end
 
   // --------------------------------------------------------------------------
-  // Queue mirror for the ownership check
+  // Queue mirror for the ownership check and the stale windows
   // --------------------------------------------------------------------------
   // verilator lint_off BLKSEQ  // monitor state is read back within the same cycle
   always @(posedge clk) begin

@@ -3,24 +3,28 @@
 // ============================================================================
 //
 // Ordering rules checked
-//   Every 4-byte word keeps its writes, ordered by the known coherence order:
-//   a write completed (responded) before another is accepted comes first,
+//   Every byte keeps its writes, ordered by the known coherence order: a
+//   write completed (responded) before another is accepted comes first,
 //   writes of one cache come in acceptance order, an AMO comes right after
 //   the write whose value it returned, and a read orders what it saw after
 //   what its own cache saw or wrote before it. A cycle in that order fails.
 //   A read returning write W fails when a write X after W must be visible:
 //     - X is an earlier write of the same cache,
-//     - X responded before a FENCE of the same cache was accepted, and the
-//       FENCE responded before the read was accepted,
-//     - X responded more than stale_limit cycles before the read was
-//       accepted (bound on a queued invalidation),
 //     - for LR and AMO (performed with ownership) X responded before the
-//       read was accepted.
+//       read was accepted,
+//     - for LOAD X responded before the read was accepted, unless a stale
+//       window of the reading cache covers X (below).
 //   A read never returns a value older than its cache saw before. SC
 //   success needs the reservation of the last LR and no write of another
 //   cache that started and ended between the LR response and the SC.
-//   A partial-word store merges onto every write that can come right
-//   before it, once all of those are known.
+//
+// Stale windows
+//   A window of cache C on line L opens in the cycle an invalidation of L
+//   enters the queue of C and closes at the next line-loss notice of L by C.
+//   It covers a write X of another cache that responded after the window
+//   opened, for a LOAD of C accepted before the window closed. A FENCE of C
+//   accepted while the window was open ends it for every LOAD accepted after
+//   the FENCE response.
 
 #include <inttypes.h>
 #include <stdarg.h>
@@ -50,7 +54,7 @@ enum { ST_I, ST_S, ST_E, ST_O, ST_M };
 #define FENCE_HIST   64
 #define LINE_HIST    16
 #define MAX_REPORTS  40
-#define MAX_ALTS     7
+#define WINDOW_HIST  8
 #define NEVER        INT64_MAX
 #define LONG_AGO     (INT64_MIN / 4)
 
@@ -123,7 +127,7 @@ static void **map_slot(map_t *m, uint64_t key, int create) {
 // ============================================================================
 typedef struct {
   uint64_t gid;
-  uint32_t val;
+  uint32_t val;      // one byte
   int      known;    // value known (AMO: after its response)
   int      cond;     // SC write whose outcome is not known yet
   int      cache;    // -1 for the seed value
@@ -131,13 +135,11 @@ typedef struct {
   int64_t  t_acc;
   int64_t  t_rsp;    // NEVER while pending
   uint64_t pred;     // AMO: gid of the write it follows
-  uint32_t mask;     // bytes written; a partial STORE is known once merged
-  int      nalt;     // merged STORE: further values it may hold
-  uint32_t alt[MAX_ALTS];
+  int      found;    // state of the line in the writer's tags at acceptance
 } wrec_t;
 
 typedef struct {
-  uint64_t addr;     // word address (byte address >> 2)
+  uint64_t addr;     // byte address
   int      n;
   int      cap;
   wrec_t  *w;
@@ -145,7 +147,7 @@ typedef struct {
   uint64_t obs_gid[MAX_CACHES];
   int64_t  obs_seq[MAX_CACHES];
   int      adds;
-} word_t;
+} hist_t;
 
 typedef struct {
   int      cache;
@@ -157,8 +159,8 @@ typedef struct {
   int64_t  t_end;
   uint32_t val;
   int      strict;
-  uint64_t own_gid;  // AMO target word: the AMO's own write
-  word_t  *word;
+  uint64_t own_gid;  // AMO target byte: the AMO's own write
+  hist_t  *hist;
 } rd_t;
 
 typedef struct {
@@ -173,7 +175,7 @@ typedef struct {
   int64_t  seq;
   int64_t  t_acc;
   int      beats;
-  uint64_t wgid[8];  // writes created at acceptance, by word of the beat
+  uint64_t wgid[32]; // writes created at acceptance, by byte of the beat
   int      sc_resv;  // reservation plausible when the SC was accepted
   int64_t  sc_lr_seq;
 } req_t;
@@ -206,19 +208,22 @@ typedef struct {
   int      next;
 } linehist_t;
 
-static map_t    words;
+static map_t    hists;
 static map_t    seeded;
 static map_t    lines;
 static cache_t  caches[MAX_CACHES];
 static rd_t    *deferred;
 static int      deferred_n, deferred_cap;
 static uint64_t next_gid = 1;
-static int64_t  stale_limit = 1024;
+static map_t    windows;
+static map_t    line_users;
+static int64_t  retire_after = 1024;
+static int      accept_state;
 static int64_t  now_cycle;
 static int      errors, reports;
 static int      clean_state = 0;
 static int64_t  stat_reads, stat_writes, stat_amos, stat_sc_ok, stat_sc_fail, stat_stale,
-    stat_fences, stat_deferred, stat_pruned, stat_mem;
+    stat_fences, stat_deferred, stat_pruned, stat_mem, stat_loads, stat_windows, stat_partial[8];
 
 static void report(const char *fmt, ...) {
   errors++;
@@ -233,45 +238,40 @@ static void report(const char *fmt, ...) {
 }
 
 // ============================================================================
-// Word history
+// Byte history
 // ============================================================================
-static void word_del(void *p) {
-  word_t *w = (word_t *)p;
+static void hist_del(void *p) {
+  hist_t *w = (hist_t *)p;
   free(w->w);
   free(w->after);
   free(w);
 }
 
-static word_t *word_get(uint64_t waddr, int create) {
-  void **slot = map_slot(&words, waddr, create);
+static hist_t *hist_get(uint64_t waddr, int create) {
+  void **slot = map_slot(&hists, waddr, create);
   if (!slot) return NULL;
   if (!*slot) {
-    word_t *w = (word_t *)calloc(1, sizeof(word_t));
+    hist_t *w = (hist_t *)calloc(1, sizeof(hist_t));
     w->addr = waddr;
     *slot = w;
   }
-  return (word_t *)*slot;
+  return (hist_t *)*slot;
 }
 
 static int bit_get(const uint64_t *set, int i) { return (set[i >> 6] >> (i & 63)) & 1; }
 static void bit_set(uint64_t *set, int i) { set[i >> 6] |= 1ULL << (i & 63); }
 static void bit_clr(uint64_t *set, int i) { set[i >> 6] &= ~(1ULL << (i & 63)); }
 
-static int wval_has(const wrec_t *x, uint32_t v) {
-  if (x->val == v) return 1;
-  for (int a = 0; a < x->nalt; a++)
-    if (x->alt[a] == v) return 1;
-  return 0;
-}
+static int wval_has(const wrec_t *x, uint32_t v) { return x->val == v; }
 
-static int slot_of(word_t *w, uint64_t gid) {
+static int slot_of(hist_t *w, uint64_t gid) {
   if (!gid) return -1;
   for (int i = 0; i < w->n; i++)
     if (w->w[i].gid == gid) return i;
   return -1;
 }
 
-static void slot_remove(word_t *w, int k) {
+static void slot_remove(hist_t *w, int k) {
   int last = w->n - 1;
   for (int i = 0; i < w->n; i++) bit_clr(w->after[i], k);
   if (k != last) {
@@ -298,9 +298,11 @@ static int64_t oldest_reader(void) {
   return t;
 }
 
-// Drop writes that no reader can return any more
-static void word_prune(word_t *w) {
-  int64_t limit = oldest_reader() - stale_limit;
+// Drop writes that no reader can return any more. A write is kept until a
+// later one has been complete for retire_after cycles before the oldest open
+// read, so a stale window longer than that fails as a value no write made.
+static void hist_prune(hist_t *w) {
+  int64_t limit = oldest_reader() - retire_after;
   uint64_t old[SET_WORDS] = {0};
   int any = 0;
   for (int i = 0; i < w->n; i++) {
@@ -330,10 +332,10 @@ static void word_prune(word_t *w) {
 
 // Add x with every write in preds known to come before it
 // Retire old writes before slot numbers are taken for a new one
-static void word_make_room(word_t *w) {
-  if (w->n >= MAX_WRITES - 1 || (++w->adds & 15) == 0) word_prune(w);
+static void hist_make_room(hist_t *w) {
+  if (w->n >= MAX_WRITES - 1 || (++w->adds & 15) == 0) hist_prune(w);
   if (w->n >= MAX_WRITES) {
-    report("word 0x%" PRIx64 " holds %d writes that cannot be retired", w->addr << 2, w->n);
+    report("byte 0x%" PRIx64 " holds %d writes that cannot be retired", w->addr, w->n);
     int oldest = 0;
     for (int i = 1; i < w->n; i++)
       if (w->w[i].t_acc < w->w[oldest].t_acc) oldest = i;
@@ -341,7 +343,7 @@ static void word_make_room(word_t *w) {
   }
 }
 
-static int word_add(word_t *w, wrec_t *x, const uint64_t *preds) {
+static int hist_add(hist_t *w, wrec_t *x, const uint64_t *preds) {
   if (w->n == w->cap) {
     w->cap = w->cap ? w->cap * 2 : 8;
     w->w = (wrec_t *)realloc(w->w, w->cap * sizeof(wrec_t));
@@ -359,12 +361,12 @@ static int word_add(word_t *w, wrec_t *x, const uint64_t *preds) {
 }
 
 // Record that write u comes before write v; a cycle is an error
-static int word_order(word_t *w, int u, int v, const char *why) {
+static int hist_order(hist_t *w, int u, int v, const char *why) {
   if (u == v || bit_get(w->after[u], v)) return 0;
   if (bit_get(w->after[v], u)) {
-    report("word 0x%" PRIx64 ": %s puts 0x%08x (cache %d, acc %" PRId64 ") before 0x%08x (cache %d, acc %" PRId64
+    report("byte 0x%" PRIx64 ": %s puts 0x%02x (cache %d, acc %" PRId64 ") before 0x%02x (cache %d, acc %" PRId64
            ") against the known order",
-           w->addr << 2, why, w->w[u].val, w->w[u].cache, w->w[u].t_acc, w->w[v].val, w->w[v].cache,
+           w->addr, why, w->w[u].val, w->w[u].cache, w->w[u].t_acc, w->w[v].val, w->w[v].cache,
            w->w[v].t_acc);
     return 1;
   }
@@ -378,10 +380,9 @@ static int word_order(word_t *w, int u, int v, const char *why) {
 
 // New write of a cache; its predecessors are every completed write and
 // every earlier write of the same cache
-static uint64_t write_new(uint64_t waddr, int cache, int64_t seq, int64_t t_acc, uint32_t val, uint32_t mask,
-                          int known, int cond) {
-  word_t *w = word_get(waddr, 1);
-  word_make_room(w);
+static uint64_t write_new(uint64_t baddr, int cache, int64_t seq, int64_t t_acc, uint32_t val, int known, int cond) {
+  hist_t *w = hist_get(baddr, 1);
+  hist_make_room(w);
   uint64_t preds[SET_WORDS] = {0};
   for (int i = 0; i < w->n; i++) {
     wrec_t *x = &w->w[i];
@@ -392,67 +393,22 @@ static uint64_t write_new(uint64_t waddr, int cache, int64_t seq, int64_t t_acc,
   memset(&x, 0, sizeof(x));
   x.gid = next_gid++;
   x.val = val;
-  x.mask = mask;
   x.known = known;
   x.cond = cond;
+  x.found = accept_state;
   x.cache = cache;
   x.seq = seq;
   x.t_acc = t_acc;
   x.t_rsp = NEVER;
-  int k = word_add(w, &x, preds);
+  int k = hist_add(w, &x, preds);
 
   // A read of this cache accepted earlier orders its value before this write
   if (cache >= 0 && w->obs_gid[cache] && w->obs_seq[cache] < seq) {
     int o = slot_of(w, w->obs_gid[cache]);
-    if (o >= 0) word_order(w, o, k, "own read before write");
+    if (o >= 0) hist_order(w, o, k, "own read before write");
   }
   stat_writes++;
   return x.gid;
-}
-
-// Partial stores take their other bytes from the write right before them in
-// the order. Every write that may be that one (not known to follow the store
-// and with no write known to lie between) gives a possible value, so the
-// store waits until all of them are known.
-static void word_merge(word_t *w) {
-  int changed = 1;
-  while (changed) {
-    changed = 0;
-    for (int p = 0; p < w->n; p++) {
-      wrec_t *x = &w->w[p];
-      if (x->known || x->mask == 0xffffffffu) continue;
-      uint32_t vals[MAX_ALTS + 1];
-      int nv = 0, wait = 0, over = 0;
-      for (int b = 0; b < w->n && !wait; b++) {
-        if (b == p || bit_get(w->after[p], b)) continue;
-        int between = 0;
-        for (int m = 0; m < w->n && !between; m++) between = bit_get(w->after[b], m) && bit_get(w->after[m], p);
-        if (between) continue;
-        wrec_t *y = &w->w[b];
-        if (!y->known || y->cond) {
-          wait = 1;
-          break;
-        }
-        for (int a = 0; a <= y->nalt; a++) {
-          uint32_t v = ((a ? y->alt[a - 1] : y->val) & ~x->mask) | (x->val & x->mask);
-          int dup = 0;
-          for (int k = 0; k < nv; k++) dup |= vals[k] == v;
-          if (dup) continue;
-          if (nv == MAX_ALTS + 1) over = 1;
-          else vals[nv++] = v;
-        }
-      }
-      if (wait) continue;
-      if (!nv || over)
-        report("word 0x%" PRIx64 ": partial store (cache %d, acc %" PRId64 ") has %s", w->addr << 2, x->cache,
-               x->t_acc, nv ? "more possible values than the model keeps" : "no write before it");
-      if (nv) x->val = vals[0];
-      x->nalt = nv ? nv - 1 : 0;
-      for (int k = 1; k < nv; k++) x->alt[k - 1] = vals[k];
-      x->known = 1;
-      changed = 1;
-    }
-  }
 }
 
 // ============================================================================
@@ -467,21 +423,81 @@ static const fence_t *fence_before(int cache, int64_t t) {
   return NULL;
 }
 
+// ============================================================================
+// Stale windows
+// ============================================================================
+typedef struct {
+  int64_t open[WINDOW_HIST];
+  int64_t close[WINDOW_HIST];
+  int     next;
+} window_t;
+
+static uint64_t window_key(int cache, uint64_t line) { return line * MAX_CACHES + (uint64_t)(cache & (MAX_CACHES - 1)); }
+
+static window_t *window_get(int cache, uint64_t line, int create) {
+  void **slot = map_slot(&windows, window_key(cache, line), create);
+  if (!slot) return NULL;
+  if (!*slot) *slot = calloc(1, sizeof(window_t));
+  return (window_t *)*slot;
+}
+
+static void window_open(int cache, uint64_t line, int64_t cycle) {
+  window_t *h = window_get(cache, line, 1);
+  int last = (h->next + WINDOW_HIST - 1) % WINDOW_HIST;
+  if (h->next && h->close[last] == NEVER) return;
+  h->open[h->next % WINDOW_HIST] = cycle;
+  h->close[h->next % WINDOW_HIST] = NEVER;
+  h->next++;
+  stat_windows++;
+}
+
+// A notice in the cycle the window opens belongs to an earlier loss
+static void window_notice(int cache, uint64_t line, int64_t cycle) {
+  window_t *h = window_get(cache, line, 0);
+  if (!h || !h->next) return;
+  int last = (h->next - 1) % WINDOW_HIST;
+  if (h->close[last] == NEVER && h->open[last] < cycle) h->close[last] = cycle;
+}
+
+// A reset of the cache drops its queue with the lines
+static void window_reset(int cache, int64_t cycle) {
+  for (size_t i = 0; i < windows.cap; i++) {
+    if (!windows.keys[i] || (int)((windows.keys[i] - 1) % MAX_CACHES) != (cache & (MAX_CACHES - 1))) continue;
+    window_t *h = (window_t *)windows.vals[i];
+    int last = (h->next + WINDOW_HIST - 1) % WINDOW_HIST;
+    if (h->next && h->close[last] == NEVER) h->close[last] = cycle;
+  }
+}
+
+// Whether a window of the reading cache lets LOAD r miss write x
+static int window_covers(const rd_t *r, const wrec_t *x) {
+  window_t *h = window_get(r->cache, r->hist->addr >> 6, 0);
+  if (!h) return 0;
+  const fence_t *f = fence_before(r->cache, r->t_acc);
+  int n = h->next < WINDOW_HIST ? h->next : WINDOW_HIST;
+  for (int i = 0; i < n; i++) {
+    int64_t open = h->open[i], close = h->close[i];
+    if (open > x->t_rsp || open >= r->t_end || close <= r->t_acc) continue;
+    if (f && f->acc >= open && f->acc < close) continue;
+    return 1;
+  }
+  return 0;
+}
+
 // Why read r must see write x, or NULL
 static const char *must_see(const rd_t *r, const wrec_t *x) {
   if (x->gid == r->own_gid) return NULL;
   if (x->cache == r->cache) return x->seq < r->seq ? "an earlier write of the same cache" : NULL;
   if (x->cache < 0 || x->t_rsp == NEVER || x->cond) return NULL;
-  if (r->strict) return x->t_rsp < r->t_acc ? "a write completed before the owning access" : NULL;
-  if (x->t_rsp < r->t_acc - stale_limit) return "a write completed beyond the stale limit";
-  const fence_t *f = fence_before(r->cache, r->t_acc);
-  if (f && x->t_rsp < f->acc) return "a write completed before a completed FENCE";
+  if (x->t_rsp >= r->t_acc) return NULL;
+  if (r->strict) return "a write completed before the owning access";
+  if (!window_covers(r, x)) return "a write completed before the LOAD, with no stale window open";
   return NULL;
 }
 
 // Write i of word w is followed by a write of another cache that responded
 // before read r was accepted
-static int stale_after(const word_t *w, int i, const rd_t *r) {
+static int stale_after(const hist_t *w, int i, const rd_t *r) {
   for (int j = 0; j < w->n; j++)
     if (bit_get(w->after[i], j) && w->w[j].cache != r->cache && w->w[j].t_rsp != NEVER &&
         w->w[j].t_rsp < r->t_acc && !w->w[j].cond)
@@ -491,7 +507,7 @@ static int stale_after(const word_t *w, int i, const rd_t *r) {
 
 // 1 pass, 0 fail, -1 not decidable yet
 static int read_check(rd_t *r, int final) {
-  word_t *w = r->word;
+  hist_t *w = r->hist;
   int cand[MAX_WRITES], nc = 0, open = 0;
   int good = -1, goods = 0, fresh = 0;
   const char *why = NULL;
@@ -548,20 +564,32 @@ static int read_check(rd_t *r, int final) {
 
   if (!goods) {
     if (open && !final) return -1;
+
+    // One report per read beat, the first wrong byte
+    static int64_t bad_acc = -1, bad_end = -1;
+    static int bad_cache = -1, bad_id = -1;
+    if (r->cache == bad_cache && r->id == bad_id && r->t_acc == bad_acc && r->t_end == bad_end) {
+      errors++;
+      return 0;
+    }
+    bad_cache = r->cache;
+    bad_id = r->id;
+    bad_acc = r->t_acc;
+    bad_end = r->t_end;
     if (!nc) {
-      report("cache %d id %d %s addr 0x%" PRIx64 ": word 0x%" PRIx64 " returned 0x%08x, which no write produced"
+      report("cache %d id %d %s addr 0x%" PRIx64 ": byte 0x%" PRIx64 " returned 0x%02x, which no write produced"
              " (acc %" PRId64 ", data %" PRId64 ")",
-             r->cache, r->id, op_name[r->op], r->addr, w->addr << 2, r->val, r->t_acc, r->t_end);
+             r->cache, r->id, op_name[r->op], r->addr, w->addr, r->val, r->t_acc, r->t_end);
     } else if (bad_x >= 0) {
       wrec_t *x = &w->w[bad_w], *y = &w->w[bad_x];
-      report("cache %d id %d %s addr 0x%" PRIx64 ": word 0x%" PRIx64 " returned 0x%08x (cache %d, acc %" PRId64
-             ", rsp %" PRId64 ") but expected at least 0x%08x (cache %d, acc %" PRId64 ", rsp %" PRId64
-             "), %s; read acc %" PRId64 ", data %" PRId64,
-             r->cache, r->id, op_name[r->op], r->addr, w->addr << 2, x->val, x->cache, x->t_acc, x->t_rsp, y->val,
-             y->cache, y->t_acc, y->t_rsp, why, r->t_acc, r->t_end);
+      report("cache %d id %d %s addr 0x%" PRIx64 ": byte 0x%" PRIx64 " returned 0x%02x (cache %d, acc %" PRId64
+             ", rsp %" PRId64 ") but expected at least 0x%02x (cache %d, acc %" PRId64 ", rsp %" PRId64
+             ", line in %s at acceptance), %s; read acc %" PRId64 ", data %" PRId64,
+             r->cache, r->id, op_name[r->op], r->addr, w->addr, x->val, x->cache, x->t_acc, x->t_rsp, y->val,
+             y->cache, y->t_acc, y->t_rsp, st_name[y->found & 7], why, r->t_acc, r->t_end);
     } else {
-      report("cache %d id %d %s addr 0x%" PRIx64 ": word 0x%" PRIx64 " returned 0x%08x, %s", r->cache, r->id,
-             op_name[r->op], r->addr, w->addr << 2, r->val, why);
+      report("cache %d id %d %s addr 0x%" PRIx64 ": byte 0x%" PRIx64 " returned 0x%02x, %s", r->cache, r->id,
+             op_name[r->op], r->addr, w->addr, r->val, why);
     }
     return 0;
   }
@@ -569,15 +597,19 @@ static int read_check(rd_t *r, int final) {
 
   // Visible reordering, allowed only by a queued invalidation. Two writes of
   // one value leave the read stale only when neither of them is current.
-  if (!r->strict && !fresh) stat_stale++;
+  if (!r->strict && !fresh) {
+    static int64_t last_acc = -1, last_end = -1;
+    static int last_cache = -1, last_id = -1;
+    if (r->cache != last_cache || r->id != last_id || r->t_acc != last_acc || r->t_end != last_end) stat_stale++;
+    last_cache = r->cache;
+    last_id = r->id;
+    last_acc = r->t_acc;
+    last_end = r->t_end;
+  }
   // Orders are inferred only from a value that exactly one write produced
   int same = 0;
   for (int j = 0; j < w->n; j++) same += w->w[j].known && wval_has(&w->w[j], r->val) && w->w[j].gid != r->own_gid;
   if (goods > 1 || same > 1 || open) return 1;
-
-  // A merged store that several writes could precede now has one value
-  w->w[good].val = r->val;
-  w->w[good].nalt = 0;
 
   // Orders implied by the matching write
   uint64_t gid = w->w[good].gid;
@@ -585,25 +617,25 @@ static int read_check(rd_t *r, int final) {
     int a = slot_of(w, r->own_gid);
     if (a >= 0) {
       w->w[a].pred = gid;
-      word_order(w, good, a, "AMO old value");
+      hist_order(w, good, a, "AMO old value");
     }
   }
   for (int j = 0; j < w->n; j++) {
     wrec_t *x = &w->w[j];
     if (x->cache != r->cache || x->gid == r->own_gid || x->gid == gid || x->cond) continue;
     int g = slot_of(w, gid);
-    if (x->seq < r->seq) word_order(w, j, g, "read after own write");
-    else word_order(w, g, j, "read before own write");
+    if (x->seq < r->seq) hist_order(w, j, g, "read after own write");
+    else hist_order(w, g, j, "read before own write");
   }
   if (r->cache >= 0) {
     int o = slot_of(w, w->obs_gid[r->cache]);
     int g = slot_of(w, gid);
     if (o < 0 || w->obs_seq[r->cache] < r->seq) {
-      if (o >= 0) word_order(w, o, g, "later read of one cache");
+      if (o >= 0) hist_order(w, o, g, "later read of one cache");
       w->obs_gid[r->cache] = gid;
       w->obs_seq[r->cache] = r->seq;
     } else {
-      word_order(w, g, o, "earlier read of one cache");
+      hist_order(w, g, o, "earlier read of one cache");
     }
   }
   return 1;
@@ -618,9 +650,9 @@ static void defer_push(const rd_t *r) {
   stat_deferred++;
 }
 
-static void defer_retry(word_t *w, int final) {
+static void defer_retry(hist_t *w, int final) {
   for (int i = 0; i < deferred_n;) {
-    if (w && deferred[i].word != w) {
+    if (w && deferred[i].hist != w) {
       i++;
       continue;
     }
@@ -633,12 +665,12 @@ static void defer_retry(word_t *w, int final) {
   }
 }
 
-static void read_word(int cache, int id, int op, uint64_t addr, uint64_t waddr, int64_t seq, int64_t acc,
+static void read_byte(int cache, int id, int op, uint64_t addr, uint64_t baddr, int64_t seq, int64_t acc,
                       int64_t end, uint32_t val, int strict, uint64_t own_gid) {
-  word_t *w = word_get(waddr, 0);
+  hist_t *w = hist_get(baddr, 0);
   if (!w || !w->n) {
-    report("cache %d id %d %s addr 0x%" PRIx64 ": word 0x%" PRIx64 " read before the model was seeded", cache, id,
-           op_name[op], addr, waddr << 2);
+    report("cache %d id %d %s addr 0x%" PRIx64 ": byte 0x%" PRIx64 " read before the model was seeded", cache, id,
+           op_name[op], addr, baddr);
     return;
   }
   rd_t r = {cache, id, op, addr, seq, acc, end, val, strict, own_gid, w};
@@ -715,21 +747,32 @@ static int malformed(int op, uint64_t addr, int size, uint32_t wstrb, int amo) {
 }
 
 static uint32_t bv_word(const svBitVecVal *v, int i) { return (uint32_t)v[i]; }
+static uint32_t bv_byte(const svBitVecVal *v, int i) { return (uint32_t)(v[i >> 2] >> (8 * (i & 3))) & 0xffu; }
+
+// Lines that more than one cache has accessed since reset
+static int line_shared(uint64_t line, int cache) {
+  void **slot = map_slot(&line_users, line, 1);
+  uintptr_t users = (uintptr_t)*slot | (uintptr_t)1 << (cache & (MAX_CACHES - 1));
+  *slot = (void *)users;
+  return (users & (users - 1)) != 0;
+}
+
+int jl2_coh_line_state(int node, long long line_in);
 
 // ============================================================================
 // DPI: control
 // ============================================================================
 void jl2_ref_reset(void) {
   if (clean_state) return;
-  map_free(&words, word_del);
+  map_free(&hists, hist_del);
   map_free(&seeded, NULL);
   map_free(&lines, line_del);
+  map_free(&windows, free);
+  map_free(&line_users, NULL);
   memset(caches, 0, sizeof(caches));
   deferred_n = 0;
   clean_state = 1;
 }
-
-void jl2_ref_set_stale_limit(int cycles) { stale_limit = cycles; }
 
 int jl2_ref_need_seed(long long line) {
   void **slot = map_slot(&seeded, (uint64_t)line, 0);
@@ -739,21 +782,19 @@ int jl2_ref_need_seed(long long line) {
 void jl2_ref_seed_line(long long line, const svBitVecVal *data) {
   clean_state = 0;
   *map_slot(&seeded, (uint64_t)line, 1) = (void *)1;
-  for (int i = 0; i < 16; i++) {
-    uint64_t waddr = ((uint64_t)line << 4) + i;
-    word_t *w = word_get(waddr, 1);
+  for (int i = 0; i < 64; i++) {
+    hist_t *w = hist_get(((uint64_t)line << 6) + i, 1);
     if (w->n) continue;
     uint64_t none[SET_WORDS] = {0};
     wrec_t x;
     memset(&x, 0, sizeof(x));
     x.gid = next_gid++;
-    x.val = bv_word(data, i);
+    x.val = bv_byte(data, i);
     x.known = 1;
-    x.mask = 0xffffffffu;
     x.cache = -1;
     x.t_acc = LONG_AGO;
     x.t_rsp = LONG_AGO;
-    word_add(w, &x, none);
+    hist_add(w, &x, none);
   }
 }
 
@@ -782,31 +823,33 @@ void jl2_ref_accept(int cache, int id, int op, long long addr_in, int size, cons
   q->bad = malformed(op, addr, size, q->wstrb, amo);
   if (q->bad) return;
 
-  uint64_t beat_w = (addr & ~31ULL) >> 2;
+  uint64_t beat_b = addr & ~31ULL;
   uint64_t line = addr >> 6;
-  int lane = (addr & 31) >> 2;
+  int lane = addr & 31;
+  int bytes = size == 3 ? 8 : 4;
+  int shared = line_shared(line, cache);
+  int found = jl2_coh_line_state(cache, (long long)line);
+  accept_state = found >= 0 && (found & 8) ? found & 7 : ST_I;
   switch (op) {
     case OP_STORE:
-      for (int i = 0; i < 8; i++) {
-        uint32_t nib = (q->wstrb >> (4 * i)) & 0xf, m = 0;
-        if (!nib) continue;
-        for (int b = 0; b < 4; b++)
-          if (nib & (1u << b)) m |= 0xffu << (8 * b);
-        q->wgid[i] = write_new(beat_w + i, cache, q->seq, cycle, q->wdata[i] & m, m, nib == 0xf, 0);
-        if (nib != 0xf) word_merge(word_get(beat_w + i, 0));
-      }
+      for (int i = 0; i < 32; i++)
+        if (q->wstrb >> i & 1)
+          q->wgid[i] = write_new(beat_b + i, cache, q->seq, cycle, bv_byte(wdata, i), 1, 0);
+
+      // Partial stores to shared lines, by the state the store finds
+      if (q->wstrb != 0xffffffffu && shared) stat_partial[accept_state]++;
       break;
     case OP_AMO:
-      for (int i = 0; i < (size == 3 ? 2 : 1); i++)
-        q->wgid[lane + i] = write_new(beat_w + lane + i, cache, q->seq, cycle, 0, 0xffffffffu, 0, 0);
+      for (int i = 0; i < bytes; i++)
+        q->wgid[lane + i] = write_new(beat_b + lane + i, cache, q->seq, cycle, 0, 0, 0);
       stat_amos++;
       break;
     case OP_SC:
       q->sc_resv = c->lr_valid && c->lr_line == line;
       q->sc_lr_seq = c->lr_seq;
       c->lr_valid = 0;
-      for (int i = 0; i < (size == 3 ? 2 : 1); i++)
-        q->wgid[lane + i] = write_new(beat_w + lane + i, cache, q->seq, cycle, q->wdata[lane + i], 0xffffffffu, 1, 1);
+      for (int i = 0; i < bytes; i++)
+        q->wgid[lane + i] = write_new(beat_b + lane + i, cache, q->seq, cycle, bv_byte(wdata, lane + i), 1, 1);
       break;
     case OP_LR:
       c->lr_valid = 1;
@@ -822,8 +865,8 @@ void jl2_ref_accept(int cache, int id, int op, long long addr_in, int size, cons
 }
 
 // Settle a write created at acceptance
-static void write_done(uint64_t waddr, uint64_t gid, int64_t cycle, int keep, int known, uint32_t val) {
-  word_t *w = word_get(waddr, 0);
+static void write_done(uint64_t baddr, uint64_t gid, int64_t cycle, int keep, int known, uint32_t val) {
+  hist_t *w = hist_get(baddr, 0);
   if (!w) return;
   int k = slot_of(w, gid);
   if (k < 0) return;
@@ -837,7 +880,6 @@ static void write_done(uint64_t waddr, uint64_t gid, int64_t cycle, int keep, in
       w->w[k].val = val;
     }
   }
-  word_merge(w);
   defer_retry(w, 0);
 }
 
@@ -881,19 +923,22 @@ int jl2_ref_respond(int cache, int id, int status, int beat, int last, const svB
 
   // Reads carried by the beat
   if (has_data && status == RSP_OKAY) {
-    uint64_t beat_w = ((line << 6) + 32 * (uint64_t)beat) >> 2;
+    uint64_t beat_b = (line << 6) + 32 * (uint64_t)beat;
     int strict = op != OP_LOAD;
-    for (int i = 0; i < 8; i++) {
+    for (int i = 0; i < 32; i++) {
       uint64_t own = (op == OP_AMO) ? q->wgid[i] : 0;
-      read_word(cache, id, op, addr, beat_w + i, q->seq, q->t_acc, cycle, bv_word(data, i), strict, own);
+      read_byte(cache, id, op, addr, beat_b + i, q->seq, q->t_acc, cycle, bv_byte(data, i), strict, own);
     }
+    if (op == OP_LOAD && last) stat_loads++;
   }
 
   // Writes settled by the response
+  uint64_t beat_b = addr & ~31ULL;
+  int lane_b = addr & 31;
   switch (op) {
     case OP_STORE:
-      for (int i = 0; i < 8; i++)
-        if (q->wgid[i]) write_done((addr >> 2 & ~7ULL) + i, q->wgid[i], cycle, status == RSP_OKAY, 0, 0);
+      for (int i = 0; i < 32; i++)
+        if (q->wgid[i]) write_done(beat_b + i, q->wgid[i], cycle, status == RSP_OKAY, 0, 0);
       line_note(line, cache, op, q->t_acc, cycle);
       break;
     case OP_AMO: {
@@ -904,9 +949,9 @@ int jl2_ref_respond(int cache, int id, int status, int beat, int last, const svB
         opd |= (uint64_t)q->wdata[lane + 1] << 32;
       }
       uint64_t nv = amo_calc(q->amo, dbl, old, opd);
-      for (int i = 0; i < (dbl ? 2 : 1); i++)
-        write_done((addr >> 2 & ~7ULL) + lane + i, q->wgid[lane + i], cycle, status == RSP_OKAY, 1,
-                   (uint32_t)(nv >> (32 * i)));
+      for (int i = 0; i < (dbl ? 8 : 4); i++)
+        write_done(beat_b + lane_b + i, q->wgid[lane_b + i], cycle, status == RSP_OKAY, 1,
+                   (uint32_t)(nv >> (8 * i)) & 0xffu);
       line_note(line, cache, op, q->t_acc, cycle);
       break;
     }
@@ -928,8 +973,8 @@ int jl2_ref_respond(int cache, int id, int status, int beat, int last, const svB
       } else {
         stat_sc_fail++;
       }
-      for (int i = 0; i < (q->size == 3 ? 2 : 1); i++)
-        write_done((addr >> 2 & ~7ULL) + lane + i, q->wgid[lane + i], cycle, ok, 0, 0);
+      for (int i = 0; i < (q->size == 3 ? 8 : 4); i++)
+        write_done(beat_b + lane_b + i, q->wgid[lane_b + i], cycle, ok, 0, 0);
       break;
     }
     case OP_LR:
@@ -950,14 +995,14 @@ int jl2_ref_respond(int cache, int id, int status, int beat, int last, const svB
   return errors - before;
 }
 
-// Memory after every cache wrote its lines back: each word holds a write with
+// Memory after every cache wrote its lines back: each byte holds a write with
 // no known successor, not older than any value read
-static void mem_words(long long line, const svBitVecVal *data) {
-  for (int i = 0; i < 16; i++) {
-    uint64_t waddr = ((uint64_t)line << 4) + i;
-    word_t *w = word_get(waddr, 0);
+static void mem_bytes(long long line, const svBitVecVal *data) {
+  for (int i = 0; i < 64; i++) {
+    uint64_t baddr = ((uint64_t)line << 6) + i;
+    hist_t *w = hist_get(baddr, 0);
     if (!w || !w->n) continue;
-    uint32_t val = bv_word(data, i);
+    uint32_t val = bv_byte(data, i);
     int ok = 0;
     for (int k = 0; k < w->n && !ok; k++) {
       wrec_t *x = &w->w[k];
@@ -975,7 +1020,7 @@ static void mem_words(long long line, const svBitVecVal *data) {
           if (bit_get(w->after[k], j)) last = 0;
         if (last) expect = w->w[k].val;
       }
-      report("memory word 0x%" PRIx64 " holds 0x%08x, expected the last write 0x%08x", waddr << 2, val, expect);
+      report("memory byte 0x%" PRIx64 " holds 0x%02x, expected the last write 0x%02x", baddr, val, expect);
     }
     stat_mem++;
   }
@@ -985,7 +1030,7 @@ int jl2_ref_check_mem(long long line, const svBitVecVal *data, long long cycle) 
   int before = errors;
   now_cycle = cycle;
   defer_retry(NULL, 1);
-  mem_words(line, data);
+  mem_bytes(line, data);
   return errors - before;
 }
 
@@ -994,11 +1039,11 @@ int jl2_ref_check_mem(long long line, const svBitVecVal *data, long long cycle) 
 int jl2_ref_check_mem_line(long long line, const svBitVecVal *data, long long cycle) {
   int before = errors;
   now_cycle = cycle;
-  for (int i = 0; i < 16; i++) {
-    word_t *w = word_get(((uint64_t)line << 4) + i, 0);
+  for (int i = 0; i < 64; i++) {
+    hist_t *w = hist_get(((uint64_t)line << 6) + i, 0);
     if (w) defer_retry(w, 1);
   }
-  mem_words(line, data);
+  mem_bytes(line, data);
   return errors - before;
 }
 
@@ -1008,6 +1053,9 @@ int jl2_ref_finish(long long cycle) {
   defer_retry(NULL, 1);
   return errors;
 }
+
+// Line-loss notice of a cache, which closes its stale window on the line
+void jl2_ref_notice(int cache, long long line, long long cycle) { window_notice(cache, (uint64_t)line, cycle); }
 
 int jl2_ref_errors(void) { return errors; }
 
@@ -1023,7 +1071,9 @@ long long jl2_ref_stat(int which) {
     case 7: return stat_deferred;
     case 8: return stat_pruned;
     case 9: return stat_mem;
-    default: return 0;
+    case 10: return stat_loads;
+    case 11: return stat_windows;
+    default: return which >= 16 && which < 16 + ST_M + 1 ? stat_partial[which - 16] : 0;
   }
 }
 
@@ -1185,8 +1235,9 @@ void jl2_coh_reset(int handle, long long cycle) {
   if (handle < 0) return;
   coh_advance(cycle);
   coh_t *h = &coh[handle];
+  if (h->kinds & 4) window_reset(h->node, cycle - 1);
   size_t n = ((size_t)1 << h->set_w) * h->ways;
-  memset(h->tag_state, 0, n);
+  if (h->tag_state) memset(h->tag_state, 0, n);
   h->pend_n = 0;
   h->vb_valid = 0;
   h->iq_valid = 0;
@@ -1238,6 +1289,9 @@ void jl2_coh_queue(int handle, long long cycle, const svBitVecVal *valid, const 
   if (handle < 0) return;
   coh_advance(cycle);
   coh_t *h = &coh[handle];
+  uint32_t old_valid = h->iq_valid;
+  uint64_t old_line[COH_IQ];
+  memcpy(old_line, h->iq_line, sizeof(old_line));
   for (int q = 0; q < COH_IQ; q++)
     if (h->iq_valid >> q & 1) coh_mark(h->iq_line[q]);
   h->iq_valid = 0;
@@ -1249,6 +1303,15 @@ void jl2_coh_queue(int handle, long long cycle, const svBitVecVal *valid, const 
       coh_mark(h->iq_line[q]);
       count++;
     }
+  }
+
+  // A line new to the queue opens a stale window. The monitors count one
+  // cycle ahead of the scoreboards, so the window opens at cycle - 1.
+  for (int q = 0; q < COH_IQ; q++) {
+    if (!(h->iq_valid >> q & 1)) continue;
+    int was = 0;
+    for (int p = 0; p < COH_IQ && !was; p++) was = (old_valid >> p & 1) && old_line[p] == h->iq_line[q];
+    if (!was) window_open(h->node, h->iq_line[q], cycle - 1);
   }
   if (count == depth && h->iq_count < depth) h->iq_fills++;
   if (count > h->iq_peak) h->iq_peak = count;

@@ -7,7 +7,6 @@ package jl2_ref_pkg;
   // Core request model
   // --------------------------------------------------------------------------
   import "DPI-C" function void jl2_ref_reset();
-  import "DPI-C" function void jl2_ref_set_stale_limit(input int cycles);
   import "DPI-C" function int jl2_ref_need_seed(input longint line);
   import "DPI-C" function void jl2_ref_seed_line(
     input longint line,
@@ -41,6 +40,11 @@ package jl2_ref_pkg;
   import "DPI-C" function int jl2_ref_check_mem_line(
     input longint line,
     input bit [511:0] data,
+    input longint cycle
+  );
+  import "DPI-C" function void jl2_ref_notice(
+    input int     cache,
+    input longint line,
     input longint cycle
   );
   import "DPI-C" function int jl2_ref_finish(input longint cycle);
@@ -113,6 +117,13 @@ package jl2_ref_pkg;
   localparam int StatDeferred = 7;
   localparam int StatPruned = 8;
   localparam int StatMemWords = 9;
+  localparam int StatLoads = 10;
+  localparam int StatWindows = 11;
+  localparam int StatPartialI = 16;
+  localparam int StatPartialS = 17;
+  localparam int StatPartialE = 18;
+  localparam int StatPartialO = 19;
+  localparam int StatPartialM = 20;
 
   // --------------------------------------------------------------------------
   // Home memory hook
@@ -142,12 +153,14 @@ package jl2_ref_pkg;
 
   function automatic void print_stats(input string tag);
     $display(
-        "%s model: %0d word reads, %0d word writes, %0d AMOs, SC %0d ok %0d failed, %0d stale reads, %0d fences, %0d errors",
+        "%s model: %0d byte reads, %0d byte writes, %0d AMOs, SC %0d ok %0d failed, %0d stale reads, %0d fences, %0d errors",
         tag, jl2_ref_stat(StatReads), jl2_ref_stat(StatWrites), jl2_ref_stat(StatAmos),
         jl2_ref_stat(StatScOk), jl2_ref_stat(StatScFail), jl2_ref_stat(StatStale), jl2_ref_stat(
         StatFences), jl2_ref_errors());
-    $display("%s model: %0d reads settled late, %0d writes retired, %0d memory words checked", tag,
+    $display("%s model: %0d reads settled late, %0d writes retired, %0d memory bytes checked", tag,
              jl2_ref_stat(StatDeferred), jl2_ref_stat(StatPruned), jl2_ref_stat(StatMemWords));
+    $display("%s model: %0d loads checked, %0d stale windows opened", tag, jl2_ref_stat(StatLoads),
+             jl2_ref_stat(StatWindows));
   endfunction
 
   // Settles reads still waiting, runs the last ownership check and returns

@@ -89,6 +89,7 @@ module jl2_sb #(
       if (m_core_inv_valid) begin
         if ($isunknown(m_core_inv_line))
           $error("jl2_sb cache %0d cycle %0d: unknown line on the line-loss notice", cache, cycle);
+        jl2_ref_notice(cache, longint'(m_core_inv_line), cycle);
         notices <= notices + 1;
       end
     end

@@ -75,6 +75,19 @@ function automatic bit [31:0] sys_word_strobe();
   return s;
 endfunction
 
+// Byte strobe: one byte, a halfword, a half beat, scattered bytes or words
+function automatic bit [31:0] sys_byte_strobe();
+  bit [31:0] s;
+  case ($urandom % 5)
+    0: s = 32'h1 << ($urandom % 32);
+    1: s = 32'h3 << (($urandom % 16) * 2);
+    2: s = $urandom % 2 != 0 ? 32'hffff_0000 : 32'h0000_ffff;
+    3: s = $urandom;
+    default: s = sys_word_strobe();
+  endcase
+  return s == 0 ? 32'h1 : s;
+endfunction
+
 // Memory after every line of the list was taken by INVAL from cache 0
 task automatic sys_check_memory(line_t lines[$], string tag);
   int errs;
@@ -117,7 +130,7 @@ endtask
 int sys_ops_done[MAX_CACHES];
 int sys_ops_lost[MAX_CACHES];
 
-task automatic sys_rand_worker(int c, int ops, line_t pool[$], line_t private_line);
+task automatic sys_rand_worker(int c, int ops, line_t pool[$]);
   int open_q[$];
   core_result_t r;
   int t;
@@ -139,11 +152,9 @@ task automatic sys_rand_worker(int c, int ops, line_t pool[$], line_t private_li
       nb_load(c, a, 1'($urandom % 2), t);
     end else if (pick < 37) begin
       nb_store(c, a, sys_beat_values(c), 32'hffff_ffff, t);
-    end else if (pick < 47) begin
-      nb_store(c, a, sys_beat_values(c), sys_word_strobe(), t);
     end else if (pick < 50) begin
-      // Byte strobes only on a line no other cache writes
-      nb_store(c, addr_of(private_line, $urandom % 2), sys_beat_values(c), $urandom, t);
+      nb_store(c, a, {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom},
+               sys_byte_strobe(), t);
     end else if (pick < 64) begin
       bit dword;
       dword  = 1'($urandom % 2);
@@ -185,9 +196,28 @@ task automatic sys_rand_worker(int c, int ops, line_t pool[$], line_t private_li
   end
 endtask
 
+// Figures of the model over the whole run
+function automatic void sys_rand_report(string tag);
+  longint partial[5];
+  longint loads;
+  longint stale;
+  for (int s = 0; s < 5; s++) partial[s] = jl2_ref_pkg::jl2_ref_stat(jl2_ref_pkg::StatPartialI + s);
+  loads = jl2_ref_pkg::jl2_ref_stat(jl2_ref_pkg::StatLoads);
+  stale = jl2_ref_pkg::jl2_ref_stat(jl2_ref_pkg::StatStale);
+  $display("%s: %0d loads checked", tag, loads);
+  $display("%s: partial stores on shared lines by writer state: I %0d, S %0d, E %0d, O %0d, M %0d",
+           tag, partial[0], partial[1], partial[2], partial[3], partial[4]);
+  $display("%s: %0d stale reads allowed in %0d queued windows", tag, stale,
+           jl2_ref_pkg::jl2_ref_stat(jl2_ref_pkg::StatWindows));
+  if (!iqload_on()) begin
+    check(loads > 0, $sformatf("%s: no load was checked", tag));
+    check(partial[1] + partial[3] + partial[4] > 0, $sformatf(
+          "%s: no partial store to a shared line held in S, O or M", tag));
+  end
+endfunction
+
 task automatic test_rand(int need, string tag);
   line_t pool[$];
-  line_t privates[MAX_CACHES];
   longint start;
   int ops;
   bit ok;
@@ -202,7 +232,6 @@ task automatic test_rand(int need, string tag);
   for (int t = 0; t < WAYS + 2; t++) pool.push_back(line_at(t, 0));
   for (int t = 0; t < 3; t++) pool.push_back(line_at(t, 1));
   for (int t = 0; t < 2; t++) pool.push_back(line_at(t + 1, 2));
-  for (int c = 0; c < NCACHES; c++) privates[c] = line_at(40 + c, 3);
   if (iqload_on()) iqload_setup(pool);
 
   start = cycle;
@@ -212,7 +241,7 @@ task automatic test_rand(int need, string tag);
       iqload_stop[cc] = 0;
       fork
         if (iqload_on()) iqload_ops(cc, ops / 2, pool);
-        else sys_rand_worker(cc, ops / 2, pool, privates[cc]);
+        else sys_rand_worker(cc, ops / 2, pool);
       join_none
       if (iqload_on()) begin
         fork
@@ -229,16 +258,12 @@ task automatic test_rand(int need, string tag);
     wait fork;
   end
   wait_quiet();
-  begin
-    line_t all[$];
-    all = pool;
-    for (int c = 0; c < NCACHES; c++) all.push_back(privates[c]);
-    sys_check_memory(all, tag);
-  end
+  sys_check_memory(pool, tag);
   sys_model_ok(tag);
   for (int c = 0; c < NCACHES; c++)
     $display("%s: cache %0d %0d ops, %0d lost to reset", tag, c, sys_ops_done[c], sys_ops_lost[c]);
   $display("%s: %0d lines, %0d cycles, %0d resets", tag, pool.size(), cycle - start, reset_count);
+  sys_rand_report(tag);
   if (iqload_on()) iqload_report(tag);
   check(sys_ops_done[0] > 0, $sformatf("%s: no operation completed", tag));
 endtask
