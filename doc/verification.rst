@@ -166,7 +166,36 @@ requires at most one cache holding a line in M, E or O, no S beside M or E,
 no line in two ways of one cache, and no line in both the tags and the
 victim buffer of one cache. A queued line counts as I.
 
-5 Murphi models
+4.1 Broken copies
+-----------------
+
+The byte and stale-window checks were seen failing on broken copies of the
+RTL. Each copy was made by copying the tree to another folder and changing
+one line there, after which the four testbench was built with
+``make BUILD_JOBS=2 build/tb/four/Vjl2_tb_top`` and rand_4c was run with
+``build/tb/four/Vjl2_tb_top +TEST=rand_4c +SEED=1 +verilator+seed+1
++verilator+rand+reset+2``. The changed lines and the first error of the
+reference model are listed below. Cycles are those of the scoreboards.
+
+=================== ===================================== ==========================================
+Fault               Changed line                          First reference model error
+=================== ===================================== ==========================================
+An applied          ``jl2_req_decide.v``, apply branch:   Cycle 1129: cache 2 LOAD of 0x10040
+invalidation leaves the state written by ``set_entry``    (accepted 1122) returned byte 0x10060 as
+the line in S       changed from ``JL2_ST_I`` to          0xa1, the seed value, where the write of
+                    ``JL2_ST_S``                          cache 0 (accepted 1028, responded 1075)
+                                                          must be seen, with no stale window open
+A partial store     ``jl2_req_data.v``, byte merge: the   Cycle 934: cache 1 LOAD of 0x38020
+loses every byte    condition ``store_strobe[b]`` also    (accepted 843) returned byte 0x38021 as
+whose halfword      requires ``store_strobe[b ^ 1]``      0x00, from a store of cache 3 accepted at
+neighbour it does                                         639, where the next store of cache 3
+not write                                                 (accepted 644, responded 649, line in M
+                                                          at acceptance) must be seen
+=================== ===================================== ==========================================
+
+The ownership check also reported the applied line in S beside an E or M
+copy in another cache, before the load.
+
 ===============
 
 The coherence protocol and the request pipeline are checked by two Murphi
