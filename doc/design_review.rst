@@ -108,3 +108,35 @@ L2   A 64-byte load miss waiting to install was   serious  An install that waits
      starved by a stream of one-beat load hits,            slots keeps them from later core and
      which took every freed response slot                  replay ops
 ==== ============================================ ======== ======================================== ==========================
+
+2 Storage and layout change
+===========================
+
+The move of the line and beat buffers into one-read, one-write register-file
+tiles, and the layout of the 32 KiB build as hardened blocks, got the same
+review. Its findings are listed below.
+
+==== ============================================ ======== ======================================== ==========================
+ID   Failing case                                 Severity Fix                                      Test or run
+==== ============================================ ======== ======================================== ==========================
+T1   Two 64-byte load hits back to back: the      serious  The response queue payload is two tiles  tile_hit_pairs, hit_rate
+     second beat of the first and both beats of            split by slot parity, and the head is
+     the second are written in consecutive                 bypassed from the write data when it is
+     cycles, so a one-write tile drops a beat              written in the cycle it is read
+     while P4 cannot stall
+T2   Partial stores leave both beats of a line in serious  The write buffer data stays in flops,    tile_wb_both_beats
+     the write buffer. A 64-byte load, eviction            read through a compare by every reader
+     or snoop op then needs both entries in one            in every cycle
+     cycle, and a drain read a cycle early misses
+     a merge of that cycle. A store is lost
+T3   Victim data a beat per row: two evicting     serious  A line per row in two beat tiles written tile_victim_stream,
+     misses in consecutive cycles need four row            together. The snoop copy and the         tile_victim_pull
+     writes in two cycles, and a lost beat leaves          Writeback pull share the read port, and
+     as Writeback data                                     the copy wins in the cycle that changes
+                                                           the entry state
+T4   Two writers of the snoop data slots in one   serious  One tile per writer, with a flag per     tile_snoop_slots
+     cycle (a snoop op line from P4, a victim              entry in flops naming the tile to read
+     copy from the snoop lookup). A one-write
+     tile keeps one, and the other entry later
+     sends random dirty data
+==== ============================================ ======== ======================================== ==========================

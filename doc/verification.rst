@@ -85,6 +85,13 @@ data, and Writeback data in a valid state from a non-owner. Tests can send
 snoops outside the directory protocol (probes), raw responses, data and
 credits, and protocol errors that they inject are then expected.
 
+Tests can also hold grants in batches. Grants that could be sent then wait
+until a given number of them are ready, or until the test releases them,
+and all of them leave at once, one beat per cycle on the data link, in
+ascending or descending line order. A batch of every MSHR's grant gives
+back-to-back fills at the cache, and descending order installs the lines of
+one set in the reverse of their request order.
+
 4 Reference model
 =================
 
@@ -1138,6 +1145,127 @@ On seed 1 fence_snoop also passed on four (200 of 200 FENCEs with a
 queued) and on sets4k at IQ_DEPTH 4 (200 of 200). On iq1 no FENCE found a
 queued, which failed the run before the check was limited to IQ_DEPTH 2
 and up, and that change has not been run on iq1 again.
+
+8.2 Buffer tiles, fill storms and first victims
+-----------------------------------------------
+
+The tests of ``dv/tests/tests_tiles.svh`` drive the cases of design review
+rows T1 to T4, in which a line or beat buffer kept in a one-read, one-write
+tile is accessed twice in one cycle. The accesses themselves are not
+visible at the ports, so each test sweeps the timing of the second access
+across the first and prints port figures that show the sweep crossed. Every
+line compared holds random data written by the test, and the reference
+model checks every load. The tests are listed below with the builds and
+seeds of ``dv/tests/tiles.list``.
+
+=================== ============================================== ========================
+Test                Shows                                          Build (seeds)
+=================== ============================================== ========================
+tile_hit_pairs      Streams of 64-byte load hits, some 32-byte,    one (1 2)
+                    at 10 to 85 % response stalls, return their
+                    lines. Pairs of 64-byte loads accepted in
+                    consecutive cycles while the response port
+                    stalls are counted and must occur (T1)
+tile_wb_both_beats  Partial stores to both beats of a line,        one (1 2), tiny (1)
+                    followed 0 to 8 cycles later by a 64-byte
+                    load of the line, by a miss that can only
+                    evict it, or by a SnpShared or SnpInv of it.
+                    The load data, the Writeback data and the
+                    snoop data hold both stores, and fill bursts
+                    to the same banks are let go just before some
+                    of the loads (T2)
+tile_victim_stream  Every way of every set made dirty, then one    one (1)
+                    64-byte load miss per line of the cache in
+                    sequence. Memory holds every evicted line,
+                    and Writebacks leave in consecutive cycles
+                    (T3)
+tile_victim_pull    Two dirty victims wait for WbAck. The snoop    one (1 2)
+                    of one and the Writeback of the other are let
+                    go at offsets of -6 to 8 cycles, so the snoop
+                    reaches the cache from 8 cycles before to 6
+                    cycles after the WbAck. Snoop data, memory and
+                    Writeback data are compared (T3)
+tile_snoop_slots    A snoop of an M line (snoop op) and a snoop of a one (1 2)
+                    dirty victim (victim copy) sent -4 to 10 cycles
+                    apart. Both snoop data lines, the victim's
+                    memory and the M line after the snoop are
+                    compared (T4)
+plru_reset_victim   The victims of the first two evicting misses   one (1)
+                    in every set after reset are the same in every
+                    set, and no line leaves a set with a free way
+snoop_bound         Snoop service under fill storms (below)        one (1), large (1), with
+                                                                   ``+FILL_STORM``
+=================== ============================================== ========================
+
+A one-read tile can serve two beats of the write buffer in one cycle only
+when both are still held there. Drains take the bank write ports in every
+cycle in which no install writes the bank, and the pipeline forwards the
+two most recent pushes at P4, so in tile_wb_both_beats most rounds are
+served by forwarding. The fill bursts are meant to hold the drains back.
+
+In tile_wb_both_beats the eviction rounds first fill the set, then hold
+the grants of WAYS − 1 misses to the set at the home, so that every way but
+the stored line's is reserved. The stores and one more miss follow, and that
+miss can only evict the stored line. A round in which the line left earlier
+is counted as not reached.
+
+The interface specification does not state which invalid way a miss takes
+or the victim of a set after reset. The architecture specification
+(section 4.4) gives a tree PLRU updated on every hit and install, the
+victim as an invalid way when there is one and else the PLRU way among the
+ways that no MSHR reserves, and (section 11) the PLRU array cleared by a
+walk after reset. plru_reset_victim therefore checks only what follows from
+these rules. Every set starts from the same cleared tree and sees the same
+accesses, so every set must pick the same victims, and no line may leave a
+set that still has a free way. In each set half the ways are installed one
+at a time, the other half are reserved by misses held at the home, and one
+more miss must then evict a valid line. The PLRU picks it while the part of
+the tree above the reserved ways has seen no install since reset. The held
+fills are then installed in descending line order and one more miss is
+made. On build one every set evicts tag 0 first and tag 2 second.
+
+The mode ``+FILL_STORM`` of snoop_bound holds every grant at the home until
+each MSHR has one ready. The test then sends a burst of 2 × MSHRS + 16
+probes to E lines, which the home sends as fast as the snoop credits
+return, and after SNOOP_DEPTH + 4 cycles the home sends the held grants
+back to back, one beat per cycle. Installs and snoop ops then wait at P0
+together for the whole storm. Four storms are run with hits streaming and
+the miss stream refilling the MSHRs between them. The mutant runner passes
+no plusargs, so the test name ``snoop_bound+FILL_STORM`` selects the same
+mode (row 96).
+
+The tests printed the figures below with ``dv/tb/run_tests.sh build
+dv/tests/tiles.list`` on the RTL of commit d7e4256. The times are processor
+seconds of one run. Seeds 1 and 2 printed the same counts.
+
+=================== ====== ============================================================ ====== ======
+Test                Build  Figures                                                      Time   Result
+=================== ====== ============================================================ ====== ======
+tile_hit_pairs      one    864 loads, 864 responses compared, 122 back-to-back 64-byte  0.3 s  pass
+                           pairs, 25 of them with the response port stalled
+tile_wb_both_beats  one    48 rounds, 24 loads compared, 6 stored lines written back    0.9 s  pass
+                           and compared (0 not reached), 18 snoops with data, 18 of
+                           them after both stores
+tile_victim_stream  one    4096 dirty lines evicted and compared, 0 wrong, ReadShared   3.1 s  pass
+                           in consecutive cycles 608 times, Writeback 555 times
+tile_victim_pull    one    15 offsets, snoop 8 cycles before to 6 cycles after the      0.8 s  pass
+                           WbAck, 15 snoops with data, 30 lines compared
+tile_snoop_slots    one    15 offsets, victim snoop 4 cycles before to 10 cycles after  0.5 s  pass
+                           the snoop op, 30 snoops with data, 45 lines compared
+plru_reset_victim   one    512 sets, 0 differ from set 0, 0 evictions from a set with a 14.4 s pass
+                           free way
+snoop_bound         large  4 storms of 32 fills, 320 snoops in bursts of 80, service    1.4 s  pass
+``+FILL_STORM``            9 cycles at most, 32 of 32 MSHRs busy
+snoop_bound         one    Stopped by the 20,000-cycle response check (see below)       1.8 s  fail
+``+FILL_STORM``
+=================== ====== ============================================================ ====== ======
+
+The failure of the storm mode on one is a testbench fault and is listed in
+``dv/tests/known_failures.txt``. Its miss stream keeps 24 loads open and
+waits for the oldest one. A load that found every MSHR busy parks, gets its
+MSHR later than younger loads, and its grant is then held for the next
+storm. The stream stops with 15 MSHRs busy, and the storm waits for 16
+ready grants. The fix is to wait for any finished load.
 
 9 Cover points
 ==============

@@ -107,6 +107,16 @@ module jl2_home (
   int        crsp_lent  [    NC];
   int        cdat_lent  [    NC];
 
+  // Grant batches set by tests: grants that could be sent wait until
+  // grant_batch of them are ready or grant_release is set, then all leave at
+  // once, in descending line order when grant_reverse is set
+  int        grant_batch;
+  bit        grant_release;
+  bit        grant_reverse;
+  int        grant_ready;
+  int        grant_batches;
+  bit        grant_go;
+
   // ==========================================================================
   // Helpers
   // ==========================================================================
@@ -576,6 +586,10 @@ module jl2_home (
       end
 
       T_GRANT: begin
+        if (grant_batch > 0 && !grant_go) begin
+          act[line] = t;
+          return;
+        end
         // A test can ask for one grant in S to a request that needs E or M,
         // which the cache must refuse. The directory is left as it was.
         if (bad_grant && bad_grant_line == line && (t.dataless || t.as_unique)) begin
@@ -642,6 +656,7 @@ module jl2_home (
     hcmd_t cmd;
 
     if (!rst_n) begin
+      grant_go = 1'b0;
       reqq.delete();
       act.delete();
       snps.delete();
@@ -754,10 +769,25 @@ module jl2_home (
         i--;
       end
 
+      // Grant batch release
+      grant_ready = 0;
+      foreach (act[l])
+      if (act[l].kind == T_GRANT && !act[l].granted && act[l].to_snoop == '0 &&
+          act[l].snoops_open == 0 && cycle >= act[l].ready_at)
+        grant_ready++;
+      grant_go = grant_batch > 0 && grant_ready > 0 &&
+          (grant_release || grant_ready >= grant_batch);
+      if (grant_go) begin
+        grant_batches++;
+        grant_release = 1'b0;
+      end
+
       // Open transactions
       keys.delete();
       foreach (act[l]) keys.push_back(l);
+      if (grant_reverse) keys.reverse();
       foreach (keys[i]) if (act.exists(keys[i])) advance(keys[i]);
+      grant_go = 1'b0;
 
       // Outbound messages, one per link and cycle
       for (int c = 0; c < NC; c++) begin

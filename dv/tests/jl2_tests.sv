@@ -372,6 +372,7 @@ module jl2_tests #(
   `include "tests_pin.svh"
   `include "tests_review_owner.svh"
   `include "tests_mshr_wait.svh"
+  `include "tests_tiles.svh"
 
   // ==========================================================================
   // Main

@@ -359,6 +359,10 @@ endtask
 // ============================================================================
 // snoop_bound
 // ============================================================================
+// With +FILL_STORM the home holds grants until every MSHR has one ready and
+// then sends them back to back, while a burst of snoops to E lines is held
+// at the snoop credit limit, so installs and snoop ops meet at P0 in every
+// cycle of the storm. The mutant runner names the mode as a test suffix.
 task automatic test_snoop_bound();
   line_t targets[$];
   line_t hits[$];
@@ -367,6 +371,10 @@ task automatic test_snoop_bound();
   bit stop;
   int busy_max;
   int probes;
+  bit storm;
+  int storms;
+  int burst;
+  storm = $test$plusargs("FILL_STORM") || test_name == "snoop_bound+FILL_STORM";
   cfg.home_random = 0;
   cfg.home_latency = 120;
   cfg.req_credits = 15;
@@ -375,17 +383,36 @@ task automatic test_snoop_bound();
   cfg.timeout_cycles = 2_000_000;
 
   // Snoop targets held in E, hit lines, all in odd sets
-  for (int i = 0; i < 96; i++) targets.push_back(line_at(6 + i / 64, 2 * (i % 64) + 1));
+  burst = 2 * MSHRS + 16;
+  if (storm) begin
+    int open_q[$];
+    for (int i = 0; i < 4 * burst; i++) targets.push_back(line_at(30 + i / 64, 2 * (i % 64) + 1));
+    foreach (targets[i]) begin
+      int t;
+      core_result_t r;
+      if (open_q.size() >= MSHRS) wait_ticket(open_q.pop_front(), r);
+      nb_load(0, addr_of(targets[i]), 1, t);
+      open_q.push_back(t);
+    end
+    while (open_q.size() != 0) begin
+      core_result_t r;
+      wait_ticket(open_q.pop_front(), r);
+    end
+  end else begin
+    for (int i = 0; i < 96; i++) targets.push_back(line_at(6 + i / 64, 2 * (i % 64) + 1));
+    foreach (targets[i]) load(0, addr_of(targets[i]), 1, d, st);
+  end
   for (int i = 0; i < 4; i++) hits.push_back(line_at(9, 2 * i + 1));
-  foreach (targets[i]) load(0, addr_of(targets[i]), 1, d, st);
   foreach (hits[i]) load(0, addr_of(hits[i]), 1, d, st);
   wait_quiet();
 
   stop = 0;
   busy_max = 0;
   probes = 0;
+  storms = 0;
   sys_snp_max = 0;
   sys_snp_count = 0;
+  if (storm) jl2_tb_top.u_home.grant_batch = 1 << 20;
   fork
     // Misses to even sets keep every MSHR busy and fill one set parity
     begin
@@ -424,7 +451,30 @@ task automatic test_snoop_bound();
       end
     end
     // Snoop flood once the MSHRs are full
-    begin
+    if (storm) begin
+      wait_cycles(300);
+      sys_mon_on = 1;
+      for (int round = 0; round < 4; round++) begin
+        int open_q[$];
+        while (jl2_tb_top.u_home.grant_ready < MSHRS) wait_cycles(1);
+        for (int i = 0; i < burst; i++) begin
+          int t;
+          nb_probe(0, (i % 3 == 2) ? `JL2_SNP_INV : `JL2_SNP_SHARED, targets[round*burst+i], t);
+          open_q.push_back(t);
+          probes++;
+        end
+        wait_cycles(SNOOP_DEPTH + 4);
+        jl2_tb_top.u_home.grant_release = 1'b1;
+        storms++;
+        while (open_q.size() != 0) begin
+          hcmd_result_t res;
+          home_wait(open_q.pop_front(), res);
+        end
+      end
+      sys_mon_on = 0;
+      jl2_tb_top.u_home.grant_batch = 0;
+      stop = 1;
+    end else begin
       int open_q[$];
       wait_cycles(300);
       sys_mon_on = 1;
@@ -454,9 +504,13 @@ task automatic test_snoop_bound();
     end
   join
   wait_quiet();
+  if (storm)
+    $display("snoop_bound fill storm: %0d storms of %0d fills, %0d snoops sent in bursts of %0d",
+             storms, MSHRS, probes, burst);
   $display("snoop service max %0d cycles over %0d snoops (%0d probes), MSHRs busy up to %0d",
            sys_snp_max, sys_snp_count, probes, busy_max);
   check(sys_snp_count > 0, "snoop_bound: no snoop measured");
+  check(!storm || storms == 4, "snoop_bound: fill storms missing");
   check(busy_max == MSHRS, $sformatf("snoop_bound: only %0d of %0d MSHRs busy", busy_max, MSHRS));
   check(sys_snp_max <= 20, $sformatf("snoop_bound: %0d cycles, limit 20", sys_snp_max));
   sys_model_ok("snoop_bound");
@@ -801,6 +855,7 @@ function automatic int sys_index(string name);
     "miss_bw": return 3;
     "hit_rate": return 4;
     "snoop_bound": return 5;
+    "snoop_bound+FILL_STORM": return 5;
     "sys_upgrade_race": return 8;
     "sys_snoop_victim": return 9;
     "sys_snoop_fill_window": return 10;
