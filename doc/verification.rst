@@ -1267,6 +1267,36 @@ MSHR later than younger loads, and its grant is then held for the next
 storm. The stream stops with 15 MSHRs busy, and the storm waits for 16
 ready grants. The fix is to wait for any finished load.
 
+Each test was also run on a copy of the tree with a fault planted in the
+logic it targets, built as one and run on seed 1 with
+``build/tb/one/Vjl2_tb_top +TEST=<test> +SEED=1 +verilator+seed+1
++verilator+rand+reset+2``. The faults and results are listed below.
+
+=================== ============================================= ==================================================
+Test                Fault planted                                 Result
+=================== ============================================= ==================================================
+tile_hit_pairs      ``jl2_core_if``: the second response queue    Fails. ``jl2_core_if_chk`` stops the run at cycle
+                    write of a cycle is dropped when the first    1723 (``a_rsp_line_together``). With
+                    one is made (``if (write1 && !write0)``)      ``+verilator+error+limit+100000`` the driver
+                                                                  reports 66 errors (a 64-byte load answered
+                                                                  SC_FAIL, beat 1 sent as beat 0) and the watchdog
+                                                                  ends the run
+tile_wb_both_beats  ``jl2_data_ctrl``: when both beats of a read  Passes, 0 errors. The planted fault was not
+                    hit the write buffer, beat 1 is not forwarded reached (see below)
+tile_victim_stream  ``jl2_victim_buf``: a victim data write in    Fails, 1084 of 4096 evicted lines differ in
+                    the cycle after another keeps the old beat 1  memory
+                    (one row write per cycle)
+@@T3P
+@@T4
+=================== ============================================= ==================================================
+
+tile_wb_both_beats has not yet been seen to fail. Its rounds are served by
+the P4 forwarding of the two most recent pushes or by the banks after the
+drain, so the write buffer never holds both beats of the line at a read,
+also with fill bursts to the same banks let go 2 to 6 cycles before the
+stores. A stimulus that holds the drains back across a read is not known
+yet.
+
 9 Cover points
 ==============
 
@@ -1943,15 +1973,20 @@ Row    Reason it survives
 26     The PLRU clearing walk counts down. From set 0 it steps to the last
        set, which ends the walk, so only the first and last sets are
        cleared and the other PLRU rows keep their power-up contents, while
-       section 11 of the architecture clears the whole array. The victim of
-       a full set then depends on those contents. With two sets (the formal
-       build) the walk is unchanged. No test compares the victim way after
-       reset with a PLRU that starts cleared. The earlier eqy proof came
-       from the sat strategy and does not stand. With the sby strategy
-       (``dv/formal/eqy/run.sh 26``, 34 minutes for the five builds) every
-       partition of ``jl2_plru`` but ``walk_set_reg`` was proved in the
-       builds default, small, large and layout, and ``walk_set_reg`` failed
-       in each. The formal build passed.
+       section 11 of the architecture clears the whole array. The row
+       survives plru_reset_victim (section 8.2, ``dv/mutants/run.sh 26``),
+       in which all 512 sets still evicted tag 0 and then tag 2. An
+       install writes the tree bits on the path of its way, and every bit
+       lies on the path of some way, so the power-up contents are gone
+       once every way of a set has been installed. Before that a miss
+       takes an invalid way, or, with every invalid way reserved, a valid
+       way picked by the PLRU, which the test drives and which did not
+       depend on the power-up bits above the reserved ways. No traffic is
+       known that makes them visible at the ports. With the sby strategy
+       of eqy (``dv/formal/eqy/run.sh 26``, 34 minutes for the five
+       builds) every partition of ``jl2_plru`` but ``walk_set_reg`` was
+       proved in the builds default, small, large and layout, and
+       ``walk_set_reg`` failed in each. The formal build passed.
 47     A request that meets a line pinned by an earlier CLEAN. The row
        survives maint_pinned_miss and maint_pinned_install, which sweeps
        the request across the install of the CLEAN. With the row applied

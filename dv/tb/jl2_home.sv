@@ -86,26 +86,26 @@ module jl2_home (
   // ==========================================================================
   // State
   // ==========================================================================
-  qreq_t     reqq       [     $];
-  hcmd_t     probeq     [     $];
-  txn_t      act        [line_t];
-  snp_t      snps       [int];
+  qreq_t     reqq          [     $];
+  hcmd_t     probeq        [     $];
+  txn_t      act           [line_t];
+  snp_t      snps          [int];
   int        snp_next;
 
-  snp_msg_t  snp_outq   [    NC] [$];
-  hrsp_msg_t hrsp_outq  [    NC] [$];
-  hdat_msg_t hdat_outq  [    NC] [$];
-  int        snp_credit [    NC];
-  int        hrsp_credit[    NC];
-  int        hdat_credit[    NC];
+  snp_msg_t  snp_outq      [    NC] [$];
+  hrsp_msg_t hrsp_outq     [    NC] [$];
+  hdat_msg_t hdat_outq     [    NC] [$];
+  int        snp_credit    [    NC];
+  int        hrsp_credit   [    NC];
+  int        hdat_credit   [    NC];
 
   // Credits this home owes or has lent, per cache link
-  int        req_due    [    NC];
-  int        crsp_due   [    NC];
-  int        cdat_due   [    NC];
-  int        req_lent   [    NC];
-  int        crsp_lent  [    NC];
-  int        cdat_lent  [    NC];
+  int        req_due       [    NC];
+  int        crsp_due      [    NC];
+  int        cdat_due      [    NC];
+  int        req_lent      [    NC];
+  int        crsp_lent     [    NC];
+  int        cdat_lent     [    NC];
 
   // Grant batches set by tests: grants that could be sent wait until
   // grant_batch of them are ready or grant_release is set, then all leave at
@@ -607,16 +607,15 @@ module jl2_home (
         // A test can also ask for one UpgradeGrant to an Upgrade that must be
         // answered with data, because its sender was invalidated meanwhile.
         // The cache refuses it, so nobody is left holding the line.
-        if (lost_grant && lost_grant_line == line && t.as_unique &&
-            t.req.op == `JL2_REQ_UPG) begin
+        if (lost_grant && lost_grant_line == line && t.as_unique && t.req.op == `JL2_REQ_UPG) begin
           send_hrsp(t.cache, `JL2_SRSP_UPGGRANT, int'(t.req.txn), line, `JL2_ST_E);
-          d.owner = -1;
+          d.owner   = -1;
           d.sharers = '0;
           dir_put(line, d);
           lost_grants++;
           lost_grant = 0;
-          t.granted = 1;
-          act[line] = t;
+          t.granted  = 1;
+          act[line]  = t;
           return;
         end
         if (t.dataless) begin

@@ -505,8 +505,13 @@ task automatic test_snoop_bound();
   join
   wait_quiet();
   if (storm)
-    $display("snoop_bound fill storm: %0d storms of %0d fills, %0d snoops sent in bursts of %0d",
-             storms, MSHRS, probes, burst);
+    $display(
+        "snoop_bound fill storm: %0d storms of %0d fills, %0d snoops sent in bursts of %0d",
+        storms,
+        MSHRS,
+        probes,
+        burst
+    );
   $display("snoop service max %0d cycles over %0d snoops (%0d probes), MSHRs busy up to %0d",
            sys_snp_max, sys_snp_count, probes, busy_max);
   check(sys_snp_count > 0, "snoop_bound: no snoop measured");

@@ -16,8 +16,8 @@ int     tl_rs_pairs;
 bit     tl_load64_prev;
 bit     tl_wb_prev;
 bit     tl_rs_prev;
-line_t  tl_watch       [2];
-longint tl_snp_at      [2];
+line_t  tl_watch         [2];
+longint tl_snp_at        [2];
 longint tl_wback_at;
 
 // verilator lint_off BLKSEQ  // monitor state is read back within the same cycle
@@ -47,8 +47,7 @@ always @(posedge clk) begin
 
     // First snoop of each watched line, first WbAck of the second one
     for (int k = 0; k < 2; k++)
-    if (`JL2_TL_C0.s_snp_valid && line_t'(`JL2_TL_C0.s_snp_line) == tl_watch[k] &&
-        tl_snp_at[k] < 0)
+    if (`JL2_TL_C0.s_snp_valid && line_t'(`JL2_TL_C0.s_snp_line) == tl_watch[k] && tl_snp_at[k] < 0)
       tl_snp_at[k] = cycle;
     if (`JL2_TL_C0.s_rsp_valid && `JL2_TL_C0.s_rsp_op == `JL2_SRSP_WBACK &&
         line_t'(`JL2_TL_C0.s_rsp_line) == tl_watch[1] && tl_wback_at < 0)
@@ -76,7 +75,7 @@ endfunction
 function automatic void tl_watch_lines(line_t first, line_t second);
   tl_watch[0] = first;
   tl_watch[1] = second;
-  tl_snp_at = '{-1, -1};
+  tl_snp_at   = '{-1, -1};
   tl_wback_at = -1;
 endfunction
 
@@ -91,12 +90,12 @@ function automatic int tl_evictions(line_t line, longint since);
 endfunction
 
 task automatic tl_links_open();
-  cfg.req_credits = 15;
-  cfg.rsp_credits = 15;
-  cfg.dat_credits = 15;
-  cfg.home_random = 0;
-  cfg.home_latency = 20;
-  cfg.req_gap_pct = 0;
+  cfg.req_credits   = 15;
+  cfg.rsp_credits   = 15;
+  cfg.dat_credits   = 15;
+  cfg.home_random   = 0;
+  cfg.home_latency  = 20;
+  cfg.req_gap_pct   = 0;
   cfg.rsp_stall_pct = 0;
 endtask
 
@@ -188,8 +187,9 @@ task automatic t_tile_hit_pairs();
   end
   cfg.rsp_stall_pct = 0;
   wait_quiet();
-  $display("tile_hit_pairs: %0d loads, %0d responses compared, %0d back-to-back 64-byte pairs, %0d of them with the response port stalled",
-           n, compared, tl_pairs, tl_pairs_stalled);
+  $display(
+      "tile_hit_pairs: %0d loads, %0d responses compared, %0d back-to-back 64-byte pairs, %0d of them with the response port stalled",
+      n, compared, tl_pairs, tl_pairs_stalled);
   check(tl_pairs_stalled > 0, "tile_hit_pairs: no back-to-back pair met a stalled response port");
   tl_model_ok("tile_hit_pairs");
 endtask
@@ -255,7 +255,8 @@ task automatic t_tile_wb_both_beats();
         `JL2_TL_HOME.grant_release = 1'b1;
         wait_cycles(2 * rep);
       end
-      for (int k = 0; k < 4; k++) nb_store(0, addr_of(other[k], k % 2), rand_beat(), tl_strobe(), to[k]);
+      for (int k = 0; k < 4; k++)
+      nb_store(0, addr_of(other[k], k % 2), rand_beat(), tl_strobe(), to[k]);
       nb_store(0, addr_of(l, 0), data0, strb0, t0);
       nb_store(0, addr_of(l, 1), data1, strb1, t1);
       wait_cycles(gap);
@@ -290,7 +291,7 @@ task automatic t_tile_wb_both_beats();
     beat_t data0, data1;
     bit [31:0] strb0, strb1;
     set = 100 + 3 * gap;
-    l = line_at(base, set);
+    l   = line_at(base, set);
     for (int t = 1; t < WAYS; t++) load(0, addr_of(line_at(base + t, set)), 1, d, st);
     load(0, addr_of(l), 1, expected, st);
     wait_quiet();
@@ -301,8 +302,10 @@ task automatic t_tile_wb_both_beats();
       nb_load(0, addr_of(line_at(base + WAYS + t, set)), 1'b1, h);
       held.push_back(h);
     end
-    while (count_msgs(0, CH_REQ, `JL2_REQ_RS, line_at(base + 2 * WAYS - 2, set), since) == 0)
-      wait_cycles(1);
+    while (count_msgs(
+        0, CH_REQ, `JL2_REQ_RS, line_at(base + 2 * WAYS - 2, set), since
+    ) == 0)
+    wait_cycles(1);
     wait_cycles(4);
     if (tl_evictions(l, since) != 0) begin
       not_reached++;
@@ -336,8 +339,8 @@ task automatic t_tile_wb_both_beats();
       check_line(mem_read(l), expected, $sformatf(
                  "tile_wb_both_beats Writeback data after stores, gap %0d", gap));
     end else if (held.size() == WAYS) begin
-      tb_error($sformatf("tile_wb_both_beats: stored line 0x%0h not written back, gap %0d", l,
-                         gap));
+      tb_error($sformatf("tile_wb_both_beats: stored line 0x%0h not written back, gap %0d", l, gap
+               ));
     end
     base += 3 * WAYS;
     rounds++;
@@ -374,9 +377,10 @@ task automatic t_tile_wb_both_beats();
       expect_ok(r.status, "tile_wb_both_beats store beat 1");
       if (p.data) begin
         snoops_data++;
-        check(p.snoop_data == expected || p.snoop_data == half || p.snoop_data == old,
-              $sformatf("tile_wb_both_beats snoop data of line 0x%0h is no state of the stores, gap %0d",
-                        l, gap));
+        check(
+            p.snoop_data == expected || p.snoop_data == half || p.snoop_data == old, $sformatf(
+            "tile_wb_both_beats snoop data of line 0x%0h is no state of the stores, gap %0d", l, gap
+            ));
         if (p.snoop_data == expected) snoops_after++;
       end
       wait_quiet();
@@ -388,8 +392,9 @@ task automatic t_tile_wb_both_beats();
   end
   wait_quiet();
 
-  $display("tile_wb_both_beats: %0d rounds, %0d loads compared, %0d stored lines written back and compared (%0d rounds not reached), %0d snoops with data, %0d of them after both stores",
-           rounds, loads_compared, evicted, not_reached, snoops_data, snoops_after);
+  $display(
+      "tile_wb_both_beats: %0d rounds, %0d loads compared, %0d stored lines written back and compared (%0d rounds not reached), %0d snoops with data, %0d of them after both stores",
+      rounds, loads_compared, evicted, not_reached, snoops_data, snoops_after);
   check(evicted > 0, "tile_wb_both_beats: no stored line was evicted");
   check(snoops_after > 0, "tile_wb_both_beats: no snoop read both stored beats");
   tl_model_ok("tile_wb_both_beats");
@@ -457,8 +462,9 @@ task automatic t_tile_victim_stream();
     end
     checked++;
   end
-  $display("tile_victim_stream: %0d dirty lines evicted and compared, %0d wrong, ReadShared in consecutive cycles %0d times, Writeback %0d times",
-           checked, bad, tl_rs_pairs, tl_wb_pairs);
+  $display(
+      "tile_victim_stream: %0d dirty lines evicted and compared, %0d wrong, ReadShared in consecutive cycles %0d times, Writeback %0d times",
+      checked, bad, tl_rs_pairs, tl_wb_pairs);
   check(tl_wb_pairs > 0, "tile_victim_stream: no two Writebacks in consecutive cycles");
   tl_model_ok("tile_victim_stream");
 endtask
@@ -491,8 +497,8 @@ task automatic t_tile_victim_pull();
     hcmd_result_t p;
     longint since;
     int gap;
-    x = line_at(base, 2 * (offset + 6) + 1);
-    y = line_at(base + 1, 2 * (offset + 6) + 64);
+    x  = line_at(base, 2 * (offset + 6) + 1);
+    y  = line_at(base + 1, 2 * (offset + 6) + 64);
     vx = {rand_beat(), rand_beat()};
     vy = {rand_beat(), rand_beat()};
     store_line(0, x, vx);
@@ -503,8 +509,8 @@ task automatic t_tile_victim_pull();
     tl_push_out(x, base + 2);
     tl_push_out(y, base + 2);
     wait_cycles(10);
-    check(count_msgs(0, CH_REQ, `JL2_REQ_WB, x, since) == 1 &&
-          count_msgs(0, CH_REQ, `JL2_REQ_WB, y, since) == 1,
+    check(count_msgs(0, CH_REQ, `JL2_REQ_WB, x, since) == 1 && count_msgs(
+          0, CH_REQ, `JL2_REQ_WB, y, since) == 1,
           "tile_victim_pull: both stored lines must be waiting for WbAck");
 
     // The probe opens at the home with its snoop held
@@ -531,19 +537,22 @@ task automatic t_tile_victim_pull();
       if (gap < gap_min) gap_min = gap;
       if (gap > gap_max) gap_max = gap;
     end
-    check(p.data && p.dirty, $sformatf("tile_victim_pull: snoop of dirty victim 0x%0h gave no data", x));
+    check(p.data && p.dirty, $sformatf(
+          "tile_victim_pull: snoop of dirty victim 0x%0h gave no data", x));
     if (p.data) begin
       snoops_data++;
       check_line(p.snoop_data, vx, $sformatf("tile_victim_pull snoop data, offset %0d", offset));
     end
-    check_line(mem_read(x), vx, $sformatf("tile_victim_pull memory of the snooped victim, offset %0d", offset));
+    check_line(mem_read(x), vx, $sformatf(
+               "tile_victim_pull memory of the snooped victim, offset %0d", offset));
     check_line(mem_read(y), vy, $sformatf("tile_victim_pull Writeback data, offset %0d", offset));
     compared += 2;
     base += WAYS + 4;
     rounds++;
   end
-  $display("tile_victim_pull: %0d offsets swept, snoop arrival %0d to %0d cycles after the WbAck of the other victim, %0d snoops with data, %0d lines compared",
-           rounds, gap_min, gap_max, snoops_data, compared);
+  $display(
+      "tile_victim_pull: %0d offsets swept, snoop arrival %0d to %0d cycles after the WbAck of the other victim, %0d snoops with data, %0d lines compared",
+      rounds, gap_min, gap_max, snoops_data, compared);
   check(gap_min <= 0 && gap_max >= 0, "tile_victim_pull: the sweep did not cross the WbAck");
   tl_model_ok("tile_victim_pull");
 endtask
@@ -577,8 +586,8 @@ task automatic t_tile_snoop_slots();
     int pa, pv;
     hcmd_result_t ra, rv;
     longint since;
-    a = line_at(base, 2 * (offset + 4) + 1);
-    v = line_at(base + 1, 2 * (offset + 4) + 65);
+    a  = line_at(base, 2 * (offset + 4) + 1);
+    v  = line_at(base + 1, 2 * (offset + 4) + 65);
     va = {rand_beat(), rand_beat()};
     vv = {rand_beat(), rand_beat()};
     store_line(0, a, va);
@@ -609,18 +618,20 @@ task automatic t_tile_snoop_slots();
       if (int'(tl_snp_at[1] - tl_snp_at[0]) > gap_max) gap_max = int'(tl_snp_at[1] - tl_snp_at[0]);
     end
 
-    check(ra.data && rv.data, $sformatf("tile_snoop_slots: snoop without data, offset %0d", offset));
+    check(ra.data && rv.data, $sformatf("tile_snoop_slots: snoop without data, offset %0d", offset
+          ));
     if (ra.data) begin
       snoops_data++;
-      check_line(ra.snoop_data, va, $sformatf("tile_snoop_slots snoop op data, offset %0d", offset));
+      check_line(ra.snoop_data, va, $sformatf("tile_snoop_slots snoop op data, offset %0d", offset
+                 ));
     end
     if (rv.data) begin
       snoops_data++;
-      check_line(rv.snoop_data, vv, $sformatf("tile_snoop_slots victim snoop data, offset %0d",
-                                              offset));
+      check_line(rv.snoop_data, vv, $sformatf(
+                 "tile_snoop_slots victim snoop data, offset %0d", offset));
     end
-    check_line(mem_read(v), vv, $sformatf("tile_snoop_slots memory of the victim, offset %0d",
-                                          offset));
+    check_line(mem_read(v), vv, $sformatf(
+               "tile_snoop_slots memory of the victim, offset %0d", offset));
     load(0, addr_of(a), 1, d, st);
     expect_ok(st, "tile_snoop_slots load after the snoop");
     check_line(d, va, $sformatf("tile_snoop_slots line after the snoop op, offset %0d", offset));
@@ -628,8 +639,9 @@ task automatic t_tile_snoop_slots();
     base += WAYS + 4;
     rounds++;
   end
-  $display("tile_snoop_slots: %0d offsets swept, victim snoop %0d to %0d cycles after the snoop of the M line, %0d snoops with data, %0d lines compared",
-           rounds, gap_min, gap_max, snoops_data, compared);
+  $display(
+      "tile_snoop_slots: %0d offsets swept, victim snoop %0d to %0d cycles after the snoop of the M line, %0d snoops with data, %0d lines compared",
+      rounds, gap_min, gap_max, snoops_data, compared);
   check(gap_min < 0 && gap_max > 0, "tile_snoop_slots: the sweep did not cross the two snoops");
   tl_model_ok("tile_snoop_slots");
 endtask
@@ -659,8 +671,8 @@ task automatic t_plru_reset_victim();
     return;
   end
   differ = 0;
-  done = 0;
-  early = 0;
+  done   = 0;
+  early  = 0;
   first0 = -1;
   first1 = -1;
   for (int pair = 0; pair < SETS / 2; pair++) begin
@@ -669,9 +681,10 @@ task automatic t_plru_reset_victim();
     int victim[2][2];
     longint since;
     longint t0;
-    sets = '{2 * pair, 2 * pair + 1};
+    sets  = '{2 * pair, 2 * pair + 1};
     since = cycle;
-    foreach (sets[k]) for (int t = 0; t < WAYS / 2; t++) load(0, addr_of(line_at(t, sets[k])), 1, d, st);
+    foreach (sets[k])
+    for (int t = 0; t < WAYS / 2; t++) load(0, addr_of(line_at(t, sets[k])), 1, d, st);
 
     // Free ways reserved, then a miss that must evict
     tl_hold_grants();
@@ -683,7 +696,8 @@ task automatic t_plru_reset_victim();
       end
     end
     while (`JL2_TL_HOME.grant_ready < WAYS) wait_cycles(1);
-    foreach (sets[k]) for (int t = 0; t < WAYS; t++) early += tl_evictions(line_at(t, sets[k]), since);
+    foreach (sets[k])
+    for (int t = 0; t < WAYS; t++) early += tl_evictions(line_at(t, sets[k]), since);
     t0 = cycle;
     foreach (sets[k]) begin
       int h;
@@ -694,7 +708,8 @@ task automatic t_plru_reset_victim();
     wait_cycles(4);
     foreach (sets[k]) begin
       victim[k][0] = -1;
-      for (int t = 0; t < WAYS / 2; t++) if (tl_evictions(line_at(t, sets[k]), t0) != 0) victim[k][0] = t;
+      for (int t = 0; t < WAYS / 2; t++)
+      if (tl_evictions(line_at(t, sets[k]), t0) != 0) victim[k][0] = t;
     end
 
     // Held fills installed in descending line order
@@ -715,13 +730,15 @@ task automatic t_plru_reset_victim();
       expect_ok(st, "plru_reset_victim miss");
       wait_cycles(4);
       victim[k][1] = -1;
-      for (int t = 0; t <= WAYS; t++) if (tl_evictions(line_at(t, sets[k]), t0) != 0) victim[k][1] = t;
+      for (int t = 0; t <= WAYS; t++)
+      if (tl_evictions(line_at(t, sets[k]), t0) != 0) victim[k][1] = t;
     end
 
     foreach (sets[k]) begin
-      check(victim[k][0] >= 0 && victim[k][1] >= 0 && victim[k][0] != victim[k][1], $sformatf(
-            "plru_reset_victim: set %0d evicted tags %0d and %0d", sets[k], victim[k][0],
-            victim[k][1]));
+      check(
+          victim[k][0] >= 0 && victim[k][1] >= 0 && victim[k][0] != victim[k][1], $sformatf(
+          "plru_reset_victim: set %0d evicted tags %0d and %0d", sets[k], victim[k][0], victim[k][1]
+          ));
       if (first0 < 0) begin
         first0 = victim[k][0];
         first1 = victim[k][1];
@@ -729,16 +746,23 @@ task automatic t_plru_reset_victim();
                  first1);
       end else if (victim[k][0] != first0 || victim[k][1] != first1) begin
         if (differ < 8)
-          tb_error($sformatf("plru_reset_victim: set %0d evicts tags %0d, %0d, set 0 evicts %0d, %0d",
-                             sets[k], victim[k][0], victim[k][1], first0, first1));
+          tb_error($sformatf(
+                   "plru_reset_victim: set %0d evicts tags %0d, %0d, set 0 evicts %0d, %0d",
+                   sets[k],
+                   victim[k][0],
+                   victim[k][1],
+                   first0,
+                   first1
+                   ));
         differ++;
       end
       done++;
     end
     wait_quiet(4);
   end
-  $display("plru_reset_victim: %0d sets checked, %0d differ from set 0, %0d evictions before a set was full",
-           done, differ, early);
+  $display(
+      "plru_reset_victim: %0d sets checked, %0d differ from set 0, %0d evictions before a set was full",
+      done, differ, early);
   check(done == SETS, "plru_reset_victim: not every set checked");
   check(early == 0, "plru_reset_victim: line evicted from a set with a free way");
   tl_model_ok("plru_reset_victim");
