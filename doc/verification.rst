@@ -1286,8 +1286,12 @@ tile_wb_both_beats  ``jl2_data_ctrl``: when both beats of a read  Passes, 0 erro
 tile_victim_stream  ``jl2_victim_buf``: a victim data write in    Fails, 1084 of 4096 evicted lines differ in
                     the cycle after another keeps the old beat 1  memory
                     (one row write per cycle)
-@@T3P
-@@T4
+tile_victim_pull    ``jl2_victim_buf``: the snoop copy reads the  Not run, the copy had not finished building
+                    entry of a Writeback pull in the same cycle
+                    (the pull wins the read port)
+tile_snoop_slots    ``jl2_snoop``: a victim copy into a snoop     Not run, the copy was not built in the time
+                    slot is dropped in a cycle with a snoop op    available
+                    write (one write port)
 =================== ============================================= ==================================================
 
 tile_wb_both_beats has not yet been seen to fail. Its rounds are served by
