@@ -1166,7 +1166,7 @@ tile_hit_pairs      Streams of 64-byte load hits, some 32-byte,    one (1 2)
                     lines. Pairs of 64-byte loads accepted in
                     consecutive cycles while the response port
                     stalls are counted and must occur (T1)
-tile_wb_both_beats  Partial stores to both beats of a line,        one (1 2), tiny (1)
+tile_wb_both_beats  Partial stores to both beats of a line,        one (1 2)
                     followed 0 to 8 cycles later by a 64-byte
                     load of the line, by a miss that can only
                     evict it, or by a SnpShared or SnpInv of it.
@@ -1232,7 +1232,7 @@ back to back, one beat per cycle. Installs and snoop ops then wait at P0
 together for the whole storm. Four storms are run with hits streaming and
 the miss stream refilling the MSHRs between them. The mutant runner passes
 no plusargs, so the test name ``snoop_bound+FILL_STORM`` selects the same
-mode (row 96).
+mode.
 
 The tests printed the figures below with ``dv/tb/run_tests.sh build
 dv/tests/tiles.list`` on the RTL of commit d7e4256. The times are processor
@@ -2014,8 +2014,14 @@ Row    Reason it survives
        install_age is 10 cycles, both within the bound of 20. Grant data
        arrives at one beat per cycle and two beats per line, so fills
        reach the cache at most one line every other cycle, and a snoop op
-       waits behind a short run of installs. A stimulus that keeps a snoop
-       op behind enough installs to pass 20 cycles is not known.
+       waits behind a short run of installs. The mode ``+FILL_STORM`` of
+       snoop_bound (section 8.2) sends every MSHR's fill back to back
+       while the snoop queue is kept full, so that installs and snoop ops
+       meet at P0 for the whole storm. On large it measured 9 cycles at
+       most without the row. The row has not yet been run against that
+       mode (test ``large/snoop_bound+FILL_STORM``), because its copy of
+       the large build did not finish building in the time available, so
+       the row still names snoop_bound.
 ====== ======================================================================
 
 11.5.1 CLEAN flag of row 23
