@@ -1286,9 +1286,9 @@ tile_wb_both_beats  ``jl2_data_ctrl``: when both beats of a read  Passes, 0 erro
 tile_victim_stream  ``jl2_victim_buf``: a victim data write in    Fails, 1084 of 4096 evicted lines differ in
                     the cycle after another keeps the old beat 1  memory
                     (one row write per cycle)
-tile_victim_pull    ``jl2_victim_buf``: the snoop copy reads the  Not run, the copy had not finished building
-                    entry of a Writeback pull in the same cycle
-                    (the pull wins the read port)
+tile_victim_pull    ``jl2_victim_buf``: the snoop copy reads the  Fails at offsets -2 and -1: the snoop data of the
+                    entry of a Writeback pull in the same cycle   first victim is that of the second, and at -1
+                    (the pull wins the read port)                 the memory of the first victim differs
 tile_snoop_slots    ``jl2_snoop``: a victim copy into a snoop     Not run, the copy was not built in the time
                     slot is dropped in a cycle with a snoop op    available
                     write (one write port)
@@ -2017,11 +2017,15 @@ Row    Reason it survives
        waits behind a short run of installs. The mode ``+FILL_STORM`` of
        snoop_bound (section 8.2) sends every MSHR's fill back to back
        while the snoop queue is kept full, so that installs and snoop ops
-       meet at P0 for the whole storm. On large it measured 9 cycles at
-       most without the row. The row has not yet been run against that
-       mode (test ``large/snoop_bound+FILL_STORM``), because its copy of
-       the large build did not finish building in the time available, so
-       the row still names snoop_bound.
+       meet at P0 for the whole storm. The row survives that mode too
+       (test ``large/snoop_bound+FILL_STORM``): the largest service time
+       rises from 9 to 15 cycles over 320 snoops in 4 storms of 32 fills.
+       It was run with the steps and arguments of ``dv/mutants/run.sh`` on
+       a copy built by hand, because the script builds its copy with one
+       job. During a storm an install is ready at most every other cycle,
+       so even when every ready install wins, a snoop op waits at most one
+       slot in two, and the eight snoops of a full queue are served within
+       the bound.
 ====== ======================================================================
 
 11.5.1 CLEAN flag of row 23
