@@ -2022,10 +2022,12 @@ Row    Reason it survives
        rises from 9 to 15 cycles over 320 snoops in 4 storms of 32 fills.
        It was run with the steps and arguments of ``dv/mutants/run.sh`` on
        a copy built by hand, because the script builds its copy with one
-       job. During a storm an install is ready at most every other cycle,
-       so even when every ready install wins, a snoop op waits at most one
-       slot in two, and the eight snoops of a full queue are served within
-       the bound.
+       job. While grant data streams in, an install is ready at most every
+       other cycle, so with the row a snoop op loses at most one slot in
+       two. Installs could win several slots in a row only from a backlog
+       built while something other than snoop ops held them back (the
+       write-buffer hold, or response slots under core response stalls),
+       which this mode does not create. That stimulus has not been tried.
 ====== ======================================================================
 
 11.5.1 CLEAN flag of row 23
