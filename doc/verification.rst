@@ -1289,8 +1289,8 @@ tile_victim_stream  ``jl2_victim_buf``: a victim data write in    Fails, 1084 of
 tile_victim_pull    ``jl2_victim_buf``: the snoop copy reads the  Fails at offsets -2 and -1: the snoop data of the
                     entry of a Writeback pull in the same cycle   first victim is that of the second, and at -1
                     (the pull wins the read port)                 the memory of the first victim differs
-tile_snoop_slots    ``jl2_snoop``: a victim copy into a snoop     Not run, the copy was not built in the time
-                    slot is dropped in a cycle with a snoop op    available
+tile_snoop_slots    ``jl2_snoop``: a victim copy into a snoop     Fails at offset 5: the snoop data of the victim
+                    slot is dropped in a cycle with a snoop op    and then its memory differ
                     write (one write port)
 =================== ============================================= ==================================================
 
