@@ -86,26 +86,36 @@ module jl2_home (
   // ==========================================================================
   // State
   // ==========================================================================
-  qreq_t     reqq       [     $];
-  hcmd_t     probeq     [     $];
-  txn_t      act        [line_t];
-  snp_t      snps       [int];
+  qreq_t     reqq          [     $];
+  hcmd_t     probeq        [     $];
+  txn_t      act           [line_t];
+  snp_t      snps          [int];
   int        snp_next;
 
-  snp_msg_t  snp_outq   [    NC] [$];
-  hrsp_msg_t hrsp_outq  [    NC] [$];
-  hdat_msg_t hdat_outq  [    NC] [$];
-  int        snp_credit [    NC];
-  int        hrsp_credit[    NC];
-  int        hdat_credit[    NC];
+  snp_msg_t  snp_outq      [    NC] [$];
+  hrsp_msg_t hrsp_outq     [    NC] [$];
+  hdat_msg_t hdat_outq     [    NC] [$];
+  int        snp_credit    [    NC];
+  int        hrsp_credit   [    NC];
+  int        hdat_credit   [    NC];
 
   // Credits this home owes or has lent, per cache link
-  int        req_due    [    NC];
-  int        crsp_due   [    NC];
-  int        cdat_due   [    NC];
-  int        req_lent   [    NC];
-  int        crsp_lent  [    NC];
-  int        cdat_lent  [    NC];
+  int        req_due       [    NC];
+  int        crsp_due      [    NC];
+  int        cdat_due      [    NC];
+  int        req_lent      [    NC];
+  int        crsp_lent     [    NC];
+  int        cdat_lent     [    NC];
+
+  // Grant batches set by tests: grants that could be sent wait until
+  // grant_batch of them are ready or grant_release is set, then all leave at
+  // once, in descending line order when grant_reverse is set
+  int        grant_batch;
+  bit        grant_release;
+  bit        grant_reverse;
+  int        grant_ready;
+  int        grant_batches;
+  bit        grant_go;
 
   // ==========================================================================
   // Helpers
@@ -576,6 +586,10 @@ module jl2_home (
       end
 
       T_GRANT: begin
+        if (grant_batch > 0 && !grant_go) begin
+          act[line] = t;
+          return;
+        end
         // A test can ask for one grant in S to a request that needs E or M,
         // which the cache must refuse. The directory is left as it was.
         if (bad_grant && bad_grant_line == line && (t.dataless || t.as_unique)) begin
@@ -593,16 +607,15 @@ module jl2_home (
         // A test can also ask for one UpgradeGrant to an Upgrade that must be
         // answered with data, because its sender was invalidated meanwhile.
         // The cache refuses it, so nobody is left holding the line.
-        if (lost_grant && lost_grant_line == line && t.as_unique &&
-            t.req.op == `JL2_REQ_UPG) begin
+        if (lost_grant && lost_grant_line == line && t.as_unique && t.req.op == `JL2_REQ_UPG) begin
           send_hrsp(t.cache, `JL2_SRSP_UPGGRANT, int'(t.req.txn), line, `JL2_ST_E);
-          d.owner = -1;
+          d.owner   = -1;
           d.sharers = '0;
           dir_put(line, d);
           lost_grants++;
           lost_grant = 0;
-          t.granted = 1;
-          act[line] = t;
+          t.granted  = 1;
+          act[line]  = t;
           return;
         end
         if (t.dataless) begin
@@ -642,6 +655,7 @@ module jl2_home (
     hcmd_t cmd;
 
     if (!rst_n) begin
+      grant_go = 1'b0;
       reqq.delete();
       act.delete();
       snps.delete();
@@ -754,10 +768,25 @@ module jl2_home (
         i--;
       end
 
+      // Grant batch release
+      grant_ready = 0;
+      foreach (act[l])
+      if (act[l].kind == T_GRANT && !act[l].granted && act[l].to_snoop == '0 &&
+          act[l].snoops_open == 0 && cycle >= act[l].ready_at)
+        grant_ready++;
+      grant_go = grant_batch > 0 && grant_ready > 0 &&
+          (grant_release || grant_ready >= grant_batch);
+      if (grant_go) begin
+        grant_batches++;
+        grant_release = 1'b0;
+      end
+
       // Open transactions
       keys.delete();
       foreach (act[l]) keys.push_back(l);
+      if (grant_reverse) keys.reverse();
       foreach (keys[i]) if (act.exists(keys[i])) advance(keys[i]);
+      grant_go = 1'b0;
 
       // Outbound messages, one per link and cycle
       for (int c = 0; c < NC; c++) begin
