@@ -30,6 +30,19 @@ pipeline_SRC           := jl2_pipeline
 pipeline_SET           :=
 pipeline_DEADLOCK      := stuttering
 
+# Every feature on, both lines queued at once, and no limit on open
+# transactions at the default of six (three caches, two lines). It runs only
+# in make model-full.
+FULL_OPEN_LIMIT ?= 6
+FULL_MEMORY_KB  ?= 5000000
+FULL_TIMEOUT    ?= 21600
+
+protocol_full_SRC      := jl2_protocol
+protocol_full_SET      := OPEN_LIMIT=$(FULL_OPEN_LIMIT) IQ_DEPTH=2 DRAIN_CHECK=1 SPLIT_ACKS=1 \
+                          STORE_AT_GRANT=1 FENCE_MODEL=1
+protocol_full_DEADLOCK := stuck
+protocol_full_FLAGS    := --symmetry-reduction heuristic --pack-state on --set-capacity 1073741824
+
 # ----------------------------------------------------------------------------
 # Build steps
 # ----------------------------------------------------------------------------
@@ -41,18 +54,19 @@ $(MODEL_BUILD)/$(1).m: $(MODEL_DIR)/$($(1)_SRC).m | model-rumur
 	sed -e '' $(call model_sed,$($(1)_SET)) $$< > $$@
 
 $(MODEL_BUILD)/$(1).c: $(MODEL_BUILD)/$(1).m
-	$(RUMUR) --quiet --threads $(MODEL_THREADS) --deadlock-detection $($(1)_DEADLOCK) --output $$@ $$<
+	$(RUMUR) --quiet --threads $(MODEL_THREADS) --deadlock-detection $($(1)_DEADLOCK) \
+	  $($(1)_FLAGS) --output $$@ $$<
 
 $(MODEL_BUILD)/$(1): $(MODEL_BUILD)/$(1).c
 	$(MODEL_CC) -o $$@ $$<
 endef
 
-$(foreach r,$(MODEL_RUNS),$(eval $(call MODEL_RUN_RULES,$(r))))
+$(foreach r,$(MODEL_RUNS) protocol_full,$(eval $(call MODEL_RUN_RULES,$(r))))
 
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
-.PHONY: model model-rumur
+.PHONY: model model-full model-rumur
 
 model-rumur:
 	@command -v $(RUMUR) >/dev/null 2>&1 || { \
@@ -81,3 +95,31 @@ model: $(foreach r,$(MODEL_RUNS),$(MODEL_BUILD)/$(r))
 	  fi; \
 	done; \
 	exit $$status
+
+# The limit file is rebuilt when FULL_OPEN_LIMIT changes. The verifier runs
+# under a virtual memory limit, so a seen set that outgrows it ends the run
+# with an allocation failure, reported as a miss.
+$(MODEL_BUILD)/protocol_full.m: $(MODEL_BUILD)/protocol_full.limit
+$(MODEL_BUILD)/protocol_full.limit: FORCE_LIMIT
+	@mkdir -p $(MODEL_BUILD)
+	@echo $(FULL_OPEN_LIMIT) | cmp -s - $@ || echo $(FULL_OPEN_LIMIT) > $@
+
+.PHONY: FORCE_LIMIT
+
+model-full: $(MODEL_BUILD)/protocol_full
+	@log=$(MODEL_BUILD)/protocol_full.log; \
+	start=$$(date +%s); \
+	( ulimit -v $(FULL_MEMORY_KB); \
+	  timeout $(FULL_TIMEOUT) /usr/bin/time -v -o $$log.time stdbuf -oL $(MODEL_BUILD)/protocol_full ) \
+	  > $$log 2>&1; rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	states=$$(grep -E '^[[:space:]]+[0-9]+ states,' $$log | tail -1 | sed 's/^[[:space:]]*//'); \
+	peak=$$(awk -F: '/Maximum resident/ {printf "%d MB", $$2 / 1024}' $$log.time); \
+	printf 'protocol_full  open limit %s: %s wall %s s, peak %s\n' $(FULL_OPEN_LIMIT) \
+	  "$${states:-no state count}" $$seconds "$$peak"; \
+	if [ $$rc -eq 124 ]; then \
+	  echo "protocol_full: not finished within $(FULL_TIMEOUT) s"; exit 1; \
+	elif [ $$rc -ne 0 ] || ! grep -q 'No error found' $$log; then \
+	  grep -E 'failed|deadlock|error|memory' $$log | head -5; \
+	  echo "protocol_full: FAILED, see $$log"; exit 1; \
+	fi

@@ -4,11 +4,12 @@
 FORMAL_DIR    := dv/formal
 FORMAL_BUILD  := $(BUILD)/formal
 SBY           ?= sby
-# Jobs run one after another, and an induction job uses two solver processes.
-FORMAL_TASKS  := reach home_bmc inv_bmc own_ind own_pdr dirty_ind dirty_pdr \
-                 queued_ind queued_pdr retire_ind retire_pdr
+FORMAL_PROPS  := own dirty queued retire
+FORMAL_CHECKS := reach home_bmc
+FORMAL_TASKS  := $(foreach p,$(FORMAL_PROPS),$(p)_ind $(p)_pdr) $(FORMAL_CHECKS) \
+                 own_step dirty_step retire_step
 
-.PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_TASKS))
+.PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_TASKS)) $(addprefix formal-race-,$(FORMAL_PROPS))
 
 # The harness is read once, with every check, and each job keeps its own.
 FORMAL_SRCS := dv/checkers/jl2_retire_chk.sv $(FORMAL_DIR)/jl2_fv_home.sv \
@@ -23,13 +24,23 @@ $(FORMAL_BUILD)/jl2_fv.il: $(FORMAL_SRCS) $(wildcard rtl/*.v rtl/ram/*.v rtl/ram
 	  prep -top jl2_fv_top; flatten; memory_map; opt -fast; \
 	  write_rtlil $@" || { tail -30 $(FORMAL_BUILD)/read.log; exit 1; }
 
+# Each property runs its induction (two solver processes) beside its pdr job
+# (one), so three solvers run at a time. The first of the two to end with a
+# pass or a failure decides and the other is stopped.
 formal: $(FORMAL_BUILD)/jl2_fv.il
-	@for task in $(FORMAL_TASKS); do \
+	@for prop in $(FORMAL_PROPS); do \
+	  echo "formal $$prop: induction and pdr"; \
+	  $(FORMAL_DIR)/race.sh $(FORMAL_BUILD) $$prop; \
+	done; \
+	for task in $(FORMAL_CHECKS); do \
 	  echo "formal $$task"; \
 	  (cd $(FORMAL_DIR) && $(SBY) -f -d ../../$(FORMAL_BUILD)/$$task jl2_fv.sby $$task) \
 	    > $(FORMAL_BUILD)/$$task.log 2>&1; \
 	done; \
 	$(FORMAL_DIR)/results.sh $(FORMAL_BUILD)
+
+$(addprefix formal-race-,$(FORMAL_PROPS)): formal-race-%: $(FORMAL_BUILD)/jl2_fv.il
+	@$(FORMAL_DIR)/race.sh $(FORMAL_BUILD) $*; $(FORMAL_DIR)/results.sh $(FORMAL_BUILD) | grep -v "^formal:"
 
 $(addprefix formal-,$(FORMAL_TASKS)): formal-%: $(FORMAL_BUILD)/jl2_fv.il
 	@(cd $(FORMAL_DIR) && $(SBY) -f -d ../../$(FORMAL_BUILD)/$* jl2_fv.sby $*) \

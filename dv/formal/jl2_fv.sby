@@ -2,47 +2,65 @@
 # jl2_fv.sby : proof and cover jobs of the formal harness
 # ============================================================================
 [tasks]
-own_ind     own     ind deep
+own_ind     own     ind
 own_pdr     own     pdr
-dirty_ind   dirty   ind deep
+dirty_ind   dirty   ind
 dirty_pdr   dirty   pdr
-queued_ind  queued  ind short
+queued_ind  queued  ind
 queued_pdr  queued  pdr
-retire_ind  retire  ind deep
+retire_ind  retire  ind
 retire_pdr  retire  pdr
-home_bmc    home    bmc deep
-inv_bmc     inv     bmc deep
+open_pdr    open    pdr
+own_step    own     step
+dirty_step  dirty   step
+retire_step retire  step
+home_bmc    home    bmc
 reach       cover
 
 [options]
 ind:    mode prove
+ind:    depth 40
+ind:    timeout 21600
 pdr:    mode prove
+pdr:    timeout 21600
+step:   mode prove
+step:   depth 3
+step:   timeout 3000
 bmc:    mode bmc
+bmc:    depth 40
+bmc:    timeout 540
 cover:  mode cover
-deep:   depth 40
-short:  depth 6
 cover:  depth 30
-~pdr:   timeout 540
-pdr:    timeout 1200
+cover:  timeout 540
 multiclock off
 
 [engines]
 ind:    smtbmc yices
-pdr:    abc pdr
+step:   smtbmc --induction yices
+pdr:    abc --keep-going pdr
 bmc:    smtbmc yices
 cover:  smtbmc yices
 
 [script]
 read_rtlil jl2_fv.il
-# Inductions carry the harness invariants (i_*) beside their property.
+# Inductions carry the harness invariants (i_*) beside their property, and
+# every invariant is proved in the same run. The step jobs run the induction
+# step alone, to read its counterexample. open_pdr decides the three open
+# properties each on its own in one pdr process, for hosts with few solver
+# slots.
 own_ind:    chformal -remove t:$check c:*a_single_owner c:*i_* %u %d
+own_step:   chformal -remove t:$check c:*a_single_owner c:*i_* %u %d
 own_pdr:    chformal -remove t:$check c:*a_single_owner %d
 dirty_ind:  chformal -remove t:$check c:*a_dirty_once c:*i_* %u %d
+dirty_step: chformal -remove t:$check c:*a_dirty_once c:*i_* %u %d
 dirty_pdr:  chformal -remove t:$check c:*a_dirty_once %d
-queued: chformal -remove t:$check c:*a_queued_silent %d
-retire: chformal -remove t:$check c:*a_retire_bound %d
+queued_ind: chformal -remove t:$check c:*a_queued_silent %d
+queued_pdr: chformal -remove t:$check c:*a_queued_silent %d
+retire_ind:  chformal -remove t:$check c:*a_retire_bound c:*i_* %u %d
+retire_pdr:  chformal -remove t:$check c:*a_retire_bound %d
+retire_step: chformal -remove t:$check c:*a_retire_bound c:*i_* %u %d
+open:   chformal -remove t:$check c:*a_single_owner c:*a_dirty_once c:*a_retire_bound %u %u %d
 home:   chformal -remove t:$check c:*a_home_rules %d
-inv:    chformal -remove t:$check c:*i_* %d
 cover:  chformal -remove t:$check c:*c_* %d
 # Out-of-range part selects ($shiftx) leave x bits that only show after
 # techmap, and the AIGER writer takes none, so map first and make every x

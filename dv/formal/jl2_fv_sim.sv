@@ -97,6 +97,8 @@ module jl2_fv_sim;
         $display("cycle %0d: invariant broken (directory %b, copies %b, dirty %b, stale %b)",
                  cycle, u_top.inv_directory, u_top.inv_copy_listed, u_top.inv_dirty_listed,
                  u_top.inv_stale_held);
+        $display("cycle %0d: strengthening invariants %b, %s", cycle, u_top.strength_bits,
+                 u_top.STRENGTH_NAMES);
       end
       if (u_top.home_error || |u_top.line_stray) begin
         failures++;

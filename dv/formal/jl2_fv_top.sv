@@ -337,8 +337,10 @@ module jl2_fv_top (
   for (genvar c = 0; c < 2; c++) begin : g_view
     for (genvar l = 0; l < 2; l++) begin : g_line
       wire [LINE_W-1:0] line = lines[l];
+      // A row counts as empty until the reset walk of its cache has ended
       wire [ENTRY_W*WAYS-1:0] row =
-          g_cache[c].u_l2.u_tag_array.u_core_tags.g_flop.mem[line[SET_W-1:0]];
+          g_cache[c].u_l2.u_tag_array.init_done_reg ?
+          g_cache[c].u_l2.u_tag_array.u_core_tags.g_flop.mem[line[SET_W-1:0]] : '0;
       logic [MSHRS-1:0] mshr_busy;
       logic [SNOOP_DEPTH-1:0] snoop_busy;
 
@@ -519,14 +521,240 @@ module jl2_fv_top (
     end
   end
 
+  logic strengthened;
   wire invariants = home_bounded && &inv_directory && &inv_copy_listed && &inv_dirty_listed &&
-      &inv_stale_held;
+      &inv_stale_held && strengthened;
+
+  // ==========================================================================
+  // Strengthening invariants
+  // ==========================================================================
+  // Each is a relation that a counterexample to induction broke.
+  localparam logic [2:0] HOME_SNOOP = 3'd1;
+
+  function automatic logic known_line(input logic [LINE_W-1:0] line);
+    return line == line_a || line == line_b;
+  endfunction
+
+  // Home serves a snoop of line l toward cache c and has not closed it
+  function automatic logic snoop_open(input int c, input logic [LINE_W-1:0] line);
+    logic hit;
+    hit = 1'b0;
+    for (int l = 0; l < 2; l++)
+    if (line == lines[l] && u_home.phase_reg[l] == HOME_SNOOP && u_home.snp_sent_reg[l] &&
+        u_home.snp_target_reg[l] == 1'(c))
+      hit = 1'b1;
+    return hit;
+  endfunction
+
+  logic [1:0] inv_tag_copies;
+  logic [1:0] inv_tag_lines;
+  logic [1:0] inv_book_lines;
+  logic [1:0] inv_snoop_open;
+  logic [1:0] inv_queued_clean;
+
+  for (genvar c = 0; c < 2; c++) begin : g_inv
+    localparam int SETS = 2;
+
+    always_comb begin
+      logic [ENTRY_W*WAYS-1:0] row;
+
+      // tag copies equal
+      inv_tag_copies[c] = 1'b1;
+      for (int s = 0; s < SETS; s++)
+      if (g_cache[c].u_l2.u_tag_array.u_core_tags.g_flop.mem[s] !=
+          g_cache[c].u_l2.u_tag_array.u_snoop_tags.g_flop.mem[s])
+        inv_tag_copies[c] = 1'b0;
+
+      // tags hold the two lines only, once walked
+      inv_tag_lines[c] = 1'b1;
+      if (g_cache[c].u_l2.u_tag_array.init_done_reg)
+      for (int s = 0; s < SETS; s++) begin
+        row = g_cache[c].u_l2.u_tag_array.u_core_tags.g_flop.mem[s];
+        for (int w = 0; w < WAYS; w++)
+        if (row[w*ENTRY_W+:3] != `JL2_ST_I &&
+            !known_line({row[w*ENTRY_W+3+:TAG_W], SET_W'(s)}))
+          inv_tag_lines[c] = 1'b0;
+      end
+
+      // books name the two lines only
+      inv_book_lines[c] = 1'b1;
+      for (int v = 0; v < VICTIMS; v++)
+      if (g_cache[c].u_l2.u_victim_buf.busy_reg[v] &&
+          g_cache[c].u_l2.u_victim_buf.kind_reg[v] != VB_KIND_RESERVE &&
+          !known_line(g_cache[c].u_l2.u_victim_buf.line_reg[v]))
+        inv_book_lines[c] = 1'b0;
+      for (int q = 0; q < IQ_DEPTH; q++)
+      if (g_cache[c].u_l2.iq_valid_vec[q] &&
+          !known_line(g_cache[c].u_l2.iq_line_flat[q*LINE_W+:LINE_W]))
+        inv_book_lines[c] = 1'b0;
+
+      // snoop entries only under an open home snoop
+      inv_snoop_open[c] = 1'b1;
+      for (int s = 0; s < SNOOP_DEPTH; s++)
+      if (g_cache[c].u_l2.u_snoop.ent_state_reg[s*3+:3] != SNOOP_FREE &&
+          !snoop_open(c, g_cache[c].u_l2.u_snoop.ent_line_reg[s*LINE_W+:LINE_W]))
+        inv_snoop_open[c] = 1'b0;
+      if (g_cache[c].u_l2.u_fabric_if.u_fabric_in.snp_in_valid_reg &&
+          !snoop_open(c, g_cache[c].u_l2.u_fabric_if.u_fabric_in.snp_in_line_reg))
+        inv_snoop_open[c] = 1'b0;
+
+      // queued lines hold no dirty data
+      inv_queued_clean[c] = !(queued[c][0] && is_dirty(tag_state[c][0])) &&
+          !(queued[c][1] && is_dirty(tag_state[c][1]));
+    end
+
+    // MSHRs name the two lines only
+    logic [MSHRS-1:0] mshr_known;
+    for (genvar m = 0; m < MSHRS; m++) begin : g_mshr
+      assign mshr_known[m] = !g_cache[c].u_l2.u_mshr.g_entry[m].u_entry.valid_reg ||
+          known_line(g_cache[c].u_l2.u_mshr.g_entry[m].u_entry.line_reg);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Batch two: reset walk, credits, link lines, MSHR and victim phases
+  // --------------------------------------------------------------------------
+  localparam logic [2:0] HOME_IDLE = 3'd0;
+  localparam logic [2:0] HOME_ACK = 3'd3;
+  localparam logic [2:0] HOME_WBACK = 3'd4;
+  localparam logic [2:0] HOME_WBDATA = 3'd5;
+  localparam logic [2:0] MSHR_READY = 3'd2;
+  localparam logic [2:0] MSHR_ACK = 3'd5;
+  localparam logic [2:0] VB_PH_WAIT = 3'd2;
+  localparam logic [2:0] VB_PH_DAT = 3'd3;
+
+  // Home phase of the line, and whether it serves cache c
+  function automatic logic home_at(input int c, input logic [LINE_W-1:0] line,
+                                   input logic [2:0] phase);
+    logic hit;
+    hit = 1'b0;
+    for (int l = 0; l < 2; l++)
+    if (line == lines[l] && u_home.phase_reg[l] == phase && u_home.cache_reg[l] == 1'(c))
+      hit = 1'b1;
+    return hit;
+  endfunction
+
+  // A Writeback of cache c for the line on its request link or in the home queue
+  function automatic logic wb_on_way(input int c, input logic [LINE_W-1:0] line);
+    logic hit;
+    hit = m_req_valid[c] && m_req_op[c] == `JL2_REQ_WB && m_req_line[c] == line;
+    for (int i = 0; i < 2; i++)
+    if (i < int'(u_home.reqq_count_reg[c]) && u_home.reqq_reg[c][i].op == `JL2_REQ_WB &&
+        lines[u_home.reqq_reg[c][i].idx] == line)
+      hit = 1'b1;
+    return hit;
+  endfunction
+
+  logic [1:0] inv_walk;
+  logic [1:0] inv_credits;
+  logic [1:0] inv_link_lines;
+  logic [1:0] inv_victim_home;
+  logic [1:0] inv_mshr_home;
+
+  for (genvar c = 0; c < 2; c++) begin : g_inv2
+    wire [2:0] mshr_phase[MSHRS];
+    wire       mshr_valid[MSHRS];
+    wire [2:0] mshr_kind [MSHRS];
+    wire [LINE_W-1:0] mshr_line[MSHRS];
+
+    for (genvar m = 0; m < MSHRS; m++) begin : g_m
+      assign mshr_phase[m] = g_cache[c].u_l2.u_mshr.g_entry[m].u_entry.phase_reg;
+      assign mshr_valid[m] = g_cache[c].u_l2.u_mshr.g_entry[m].u_entry.valid_reg;
+      assign mshr_kind[m]  = g_cache[c].u_l2.u_mshr.g_entry[m].u_entry.kind_reg;
+      assign mshr_line[m]  = g_cache[c].u_l2.u_mshr.g_entry[m].u_entry.line_reg;
+    end
+
+    always_comb begin
+      // walk runs once, from set 0, and nothing is open before it ends
+      inv_walk[c] = g_cache[c].u_l2.u_tag_array.walk_reg ==
+          !g_cache[c].u_l2.u_tag_array.init_done_reg &&
+          g_cache[c].u_l2.u_tag_array.init_done_reg == g_cache[1-c].u_l2.u_tag_array.init_done_reg;
+      if (!g_cache[c].u_l2.u_tag_array.init_done_reg) begin
+        if (g_cache[c].u_l2.u_tag_array.walk_set_reg != 1'b0 &&
+            g_cache[c].u_l2.u_tag_array.u_core_tags.g_flop.mem[0] != '0)
+          inv_walk[c] = 1'b0;
+        if (|g_cache[c].u_l2.u_victim_buf.busy_reg || |g_cache[c].u_l2.iq_valid_vec ||
+            g_cache[c].u_l2.u_snoop.ent_state_reg != '0 || m_req_valid[c] || m_rsp_valid[c] ||
+            m_dat_valid[c] || u_home.phase_reg[0] != HOME_IDLE || u_home.phase_reg[1] != HOME_IDLE ||
+            u_home.reqq_count_reg[c] != '0 || u_home.rspq_count_reg[c] != '0 ||
+            u_home.datq_count_reg[c] != '0)
+          inv_walk[c] = 1'b0;
+        for (int m = 0; m < MSHRS; m++) if (mshr_valid[m]) inv_walk[c] = 1'b0;
+      end
+
+      // credits lent by the home are held by the cache or spent on the link
+      inv_credits[c] =
+          32'(u_home.req_lent_reg[c]) ==
+          32'(g_cache[c].u_l2.u_fabric_if.req_crd_reg) + 32'(m_req_valid[c]) &&
+          32'(u_home.rsp_lent_reg[c]) ==
+          32'(g_cache[c].u_l2.u_fabric_if.rsp_crd_reg) + 32'(m_rsp_valid[c]) &&
+          32'(u_home.dat_lent_reg[c]) ==
+          32'(g_cache[c].u_l2.u_fabric_if.dat_crd_reg) + 32'(m_dat_valid[c]);
+
+      // links carry the two lines only
+      inv_link_lines[c] = (!m_req_valid[c] || known_line(m_req_line[c])) &&
+          (!m_rsp_valid[c] || known_line(m_rsp_line[c])) &&
+          (!m_dat_valid[c] || known_line(m_dat_line[c])) &&
+          (!g_cache[c].u_l2.u_fabric_if.u_fabric_in.dat_in_valid_reg ||
+           known_line(g_cache[c].u_l2.u_fabric_if.u_fabric_in.dat_in_line_reg));
+
+      // victim data phase under the home's Writeback data phase, the wait
+      // for WbAck under a Writeback on its way or served
+      inv_victim_home[c] = 1'b1;
+      for (int v = 0; v < VICTIMS; v++) begin
+        if (g_cache[c].u_l2.u_victim_buf.busy_reg[v] &&
+            g_cache[c].u_l2.u_victim_buf.kind_reg[v] != VB_KIND_RESERVE) begin
+          if (g_cache[c].u_l2.u_victim_buf.phase_reg[v] == VB_PH_DAT &&
+              !home_at(c, g_cache[c].u_l2.u_victim_buf.line_reg[v], HOME_WBDATA))
+            inv_victim_home[c] = 1'b0;
+          if (g_cache[c].u_l2.u_victim_buf.phase_reg[v] == VB_PH_WAIT &&
+              !home_at(c, g_cache[c].u_l2.u_victim_buf.line_reg[v], HOME_WBACK) &&
+              !home_at(c, g_cache[c].u_l2.u_victim_buf.line_reg[v], HOME_WBDATA) &&
+              !wb_on_way(c, g_cache[c].u_l2.u_victim_buf.line_reg[v]))
+            inv_victim_home[c] = 1'b0;
+        end
+      end
+
+      // a granted MSHR holds the home in its CompAck wait (Writeback data
+      // wait for a CLEAN) until its CompAck leaves
+      inv_mshr_home[c] = 1'b1;
+      for (int m = 0; m < MSHRS; m++) begin
+        if (mshr_valid[m] && mshr_phase[m] >= MSHR_READY && mshr_phase[m] <= MSHR_ACK) begin
+          if (mshr_kind[m] == `JL2_MSHR_CLEAN) begin
+            if (mshr_phase[m] != MSHR_ACK && !home_at(c, mshr_line[m], HOME_WBDATA))
+              inv_mshr_home[c] = 1'b0;
+          end else if (!home_at(c, mshr_line[m], HOME_ACK)) begin
+            inv_mshr_home[c] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Most significant bit first
+`ifndef FORMAL
+  localparam string STRENGTH_NAMES =
+      "tag_copies tag_lines book_lines snoop_open queued_clean walk credits link_lines victim_home mshr_home";
+`endif
+  wire [9:0] strength_bits = {
+    &inv_tag_copies,
+    &inv_tag_lines,
+    &inv_book_lines && &g_inv[0].mshr_known && &g_inv[1].mshr_known,
+    &inv_snoop_open,
+    &inv_queued_clean,
+    &inv_walk,
+    &inv_credits,
+    &inv_link_lines,
+    &inv_victim_home,
+    &inv_mshr_home
+  };
+  assign strengthened = &strength_bits;
 
   // ==========================================================================
   // Checks
   // ==========================================================================
   always_ff @(posedge clk) begin
-    if (rst_n && walked) begin
+    if (rst_n) begin
       // The MSHR retire bound is the bound checker jl2_retire_chk
 `ifdef FV_HOME
       a_home_rules : assert (!home_error && !(|line_stray));
@@ -546,6 +774,16 @@ module jl2_fv_top (
       i_copy_listed : assert (&inv_copy_listed);
       i_dirty_listed : assert (&inv_dirty_listed);
       i_stale_held : assert (&inv_stale_held);
+      i_tag_copies : assert (strength_bits[9]);
+      i_tag_lines : assert (strength_bits[8]);
+      i_book_lines : assert (strength_bits[7]);
+      i_snoop_open : assert (strength_bits[6]);
+      i_queued_clean : assert (strength_bits[5]);
+      i_walk : assert (strength_bits[4]);
+      i_credits : assert (strength_bits[3]);
+      i_link_lines : assert (strength_bits[2]);
+      i_victim_home : assert (strength_bits[1]);
+      i_mshr_home : assert (strength_bits[0]);
 `endif
 `ifdef FV_COVER
       c_ready : cover (core_req_ready[0]);
