@@ -23,10 +23,13 @@ module jl2_coh_chk #(
   longint          cycle;
   int              handle;
   bit     [1023:0] row_pad;
+  int              errors_seen;
+  logic            owner_error_reg;
 
   initial begin
-    cycle  = 0;
-    handle = -1;
+    cycle       = 0;
+    handle      = -1;
+    errors_seen = 0;
     if (ROW_W > 1024) $fatal(1, "jl2_coh_chk: tag row of %0d bits exceeds the model port", ROW_W);
   end
 
@@ -35,6 +38,10 @@ module jl2_coh_chk #(
     cycle = cycle + 1;
     if (handle < 0) handle = jl2_coh_register($sformatf("%m"), int'(node), SET_W, WAYS, LINE_W);
     jl2_coh_tick(cycle);
+
+    // The tick has checked every cache at the end of the last cycle
+    owner_error_reg <= jl2_coh_errors() != errors_seen;
+    errors_seen = jl2_coh_errors();
     if (!rst_n) begin
       jl2_coh_reset(handle, cycle);
     end else if (wr_en) begin
@@ -46,6 +53,10 @@ module jl2_coh_chk #(
     end
   end
   // verilator lint_on BLKSEQ
+
+  a_single_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !owner_error_reg)
+  else $error("jl2_coh_chk %m cycle %0d: single ownership broken, see COH ERROR lines", cycle);
 
   final begin
     if (jl2_coh_finish(cycle) != 0)

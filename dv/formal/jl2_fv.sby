@@ -11,10 +11,12 @@ queued_pdr  queued  pdr
 retire_ind  retire  ind
 retire_pdr  retire  pdr
 open_pdr    open    pdr
-own_step    own     step
-dirty_step  dirty   step
-retire_step retire  step
+own_step    own     step three
+dirty_step  dirty   step three
+retire_step retire  step three
+queued_step queued  step six
 home_bmc    home    bmc
+base_bmc    base    bmc
 reach       cover
 
 [options]
@@ -24,11 +26,13 @@ ind:    timeout 21600
 pdr:    mode prove
 pdr:    timeout 21600
 step:   mode prove
-step:   depth 3
+three:  depth 3
+six:    depth 6
 step:   timeout 3000
 bmc:    mode bmc
 bmc:    depth 40
-bmc:    timeout 540
+home:   timeout 540
+base:   timeout 21600
 cover:  mode cover
 cover:  depth 30
 cover:  timeout 540
@@ -59,8 +63,10 @@ queued_pdr: chformal -remove t:$check c:*a_queued_silent %d
 retire_ind:  chformal -remove t:$check c:*a_retire_bound c:*i_* %u %d
 retire_pdr:  chformal -remove t:$check c:*a_retire_bound %d
 retire_step: chformal -remove t:$check c:*a_retire_bound c:*i_* %u %d
+queued_step: chformal -remove t:$check c:*a_queued_silent %d
 open:   chformal -remove t:$check c:*a_single_owner c:*a_dirty_once c:*a_retire_bound %u %u %d
 home:   chformal -remove t:$check c:*a_home_rules %d
+base:   chformal -remove t:$check c:*a_* c:*i_* %u %d
 cover:  chformal -remove t:$check c:*c_* %d
 # Out-of-range part selects ($shiftx) leave x bits that only show after
 # techmap, and the AIGER writer takes none, so map first and make every x

@@ -612,7 +612,7 @@ module jl2_fv_top (
   end
 
   // --------------------------------------------------------------------------
-  // Batch two: reset walk, credits, link lines, MSHR and victim phases
+  // Reset walk, credits, link lines, MSHR and victim phases
   // --------------------------------------------------------------------------
   localparam logic [2:0] HOME_IDLE = 3'd0;
   localparam logic [2:0] HOME_ACK = 3'd3;

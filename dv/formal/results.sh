@@ -57,6 +57,8 @@ printf "%-30s %s\n" "Property" "Result"
 for p in $properties; do
   ind=$build/${p}_ind
   pdr=$build/${p}_pdr
+  # The shared pdr job decides own, dirty and retire each on its own
+  [ -d "$pdr" ] || [ "$p" = queued ] || pdr=$build/open_pdr
   s_ind=$(status_of "$ind")
   s_pdr=$(status_of "$pdr")
   base_fail=0
@@ -75,12 +77,25 @@ for p in $properties; do
     result="not run"
     unproved=1
   else
+    # The deeper of the induction's base case and the BMC of every assertion
+    depth=$(base_depth "$ind")
+    d_bmc=$(base_depth "$build/base_bmc")
+    [ "$(status_of "$build/base_bmc")" != FAIL ] && [ "$d_bmc" -gt "$depth" ] && depth=$d_bmc
     why=$(failed_assertion "$ind")
-    result="undecided, no failure to depth $(base_depth "$ind") (induction $s_ind${why:+ at $why}, pdr $s_pdr at frame $(pdr_frame "$pdr"))"
+    result="undecided, no failure to depth $depth (induction $s_ind${why:+ at $why}, pdr $s_pdr at frame $(pdr_frame "$pdr"))"
     unproved=1
   fi
   printf "%-30s %s\n" "${title[$p]}" "$result"
 done
+
+# Every assertion and invariant together, base case only
+s=$(status_of "$build/base_bmc")
+[ "$s" = PASS ] || unproved=1
+if [ "$s" = FAIL ]; then
+  printf "%-30s %s\n" "harness invariants" "failed: $(failed_assertion "$build/base_bmc"), trace $(trace_of "$build/base_bmc")"
+else
+  printf "%-30s %s\n" "harness invariants" "$s, no failure to depth $(base_depth "$build/base_bmc")"
+fi
 
 # Harness checks: every cover reached, no home rule broken
 s=$(status_of "$build/reach")
