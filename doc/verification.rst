@@ -255,6 +255,47 @@ run that puts three caches on two lines with transactions in flight at
 once. The pipeline run, unchanged, also took 675 s on three threads at that
 load, against 179 to 266 s on eight threads before.
 
+The run ``protocol_full`` of ``make model-full`` checks the protocol model
+at three caches and two lines with every feature on: the separate CompAck
+and Writeback data steps (SPLIT_ACKS 1), the store performed with the grant
+(STORE_AT_GRANT 1), FENCE (FENCE_MODEL 1), an invalidation queue of two
+entries, so that both lines can be queued at once, and the deadlock check.
+It is not part of ``make model``. The verifier is generated with heuristic
+symmetry reduction over the cache and line scalarsets, packed states and a
+1 GiB initial seen set, runs on three threads under a virtual memory limit
+of 5 GB (FULL_MEMORY_KB) and is stopped after 21,600 s (FULL_TIMEOUT).
+FULL_OPEN_LIMIT sets the number of misses, victims and CLEANs open at once,
+six by default, which is no limit. The target prints the states, the wall
+time and the peak memory, and fails on any error, on a memory failure and
+on the time limit.
+
+No limit of open transactions fitted the time available on the shared host
+(load averages of 30 to 66 on 8 cores), so the requirement of a pass at
+three caches and two lines with every feature on is not met. The runs are
+listed below. Both were started by hand with the options of ``make
+model-full`` (generated C compiled with ``cc -O2 -mcx16 -pthread``) and
+stopped before they finished. The first run used exhaustive symmetry
+reduction and its log after 387 s was the last one written, because its
+output was block-buffered (the target now runs the verifier under ``stdbuf
+-oL``). Memory was never the limit. Neither run found an error.
+
+========= ================ ============ ============== =========== ======= ====================
+Open      Symmetry         States       Queue at stop  Wall (CPU)  Peak    Result
+limit                      explored                                memory
+========= ================ ============ ============== =========== ======= ====================
+6 (none)  exhaustive       2.4 million  0.3 million    545 s       70 MB   Stopped, unfinished
+                           in 387 s                    (383 s)
+2         heuristic        23.8 million 1.3 million    4,907 s     519 MB  Stopped, unfinished
+                                                       (849 s)
+========= ================ ============ ============== =========== ======= ====================
+
+The verifier of the second run had 849 s of CPU time in 4,907 s of wall time
+on three threads, less than a fifth of one core. Its rate was about 28,000
+states per CPU second, and the queue of unexplored states was still growing
+when it was stopped, so a limit of two open transactions needs more than
+850 s of CPU time. The features-off run of ``make model`` at the same limit
+has 4.4 million states.
+
 The protocol model leaves out data values beyond one freshness flag per
 copy, beats, LR/SC and the LR hold of CompAck, AMO (covered by the store
 path), ERROR responses, the delay of the response and data links, and the
@@ -365,12 +406,13 @@ Retire bound     A copy of jl2_retire_chk with the bound set to 3       3 of 3
                                                                         seeds
 ================ ====================================================== =========
 
-The inductions of single ownership and dirty data also carry the harness
-invariants listed below. They relate the directory of the harness home to
-the line state of each cache (the state used by single ownership) and to the
-helper register of dirty data. Each is an immediate assertion in
-``jl2_fv_top.sv``, checked on its own by the BMC job ``inv_bmc`` and in
-every cycle of the random run of the harness.
+The inductions carry the harness invariants listed below. Each is an
+immediate assertion in ``jl2_fv_top.sv`` whose name starts with ``i_``.
+Every induction job asserts all of them beside its property, so the
+induction rests on all of them and each is proved, or not, in the same run.
+The first five relate the directory of the harness home to the line state of
+each cache. The others were written from counterexamples to induction, the
+unreachable start states that the induction step found.
 
 ================ ==========================================================
 Invariant        Statement
@@ -388,15 +430,75 @@ i_dirty_listed   A cache holds dirty data, in its tags or a victim entry,
 i_stale_held     Memory is stale only while a cache holds dirty data or the
                  home still serves the line (a transaction or a queued
                  message)
+i_tag_copies     The core and snoop tag copies are equal in every set
+i_tag_lines      Once the walk has ended, every valid tag entry is line A or
+                 line B
+i_book_lines     Every MSHR, queue entry and victim entry other than a
+                 reservation names line A or line B
+i_snoop_open     A busy snoop entry, and a snoop in the inbound register,
+                 belongs to a snoop that the home has sent to that cache and
+                 not closed
+i_queued_clean   A line queued for invalidation is not M or O in the tags
+i_walk           Both caches walk their tags once, from set 0, in step, and
+                 until the walk ends no MSHR, victim entry, snoop entry,
+                 queue entry, outbound message or home transaction is open
+i_credits        Per outbound link, the credits the home has lent equal the
+                 credits the cache holds plus the message on the link
+i_link_lines     Outbound messages and the inbound data register name line A
+                 or line B
+i_victim_home    A victim entry sending Writeback data has the home in its
+                 Writeback data phase for that cache and line, and one
+                 waiting for WbAck has its Writeback on the link, in the home
+                 queue or served
+i_mshr_home      A granted MSHR (ready, install, drain or CompAck phase)
+                 holds the home in its CompAck wait for that cache and line,
+                 or, for a CLEAN, in its Writeback data phase
 ================ ==========================================================
 
-``make formal`` reads the harness once with Yosys, then runs the jobs of
-``dv/formal/jl2_fv.sby`` one after another and prints one result line per
-property and harness check (``dv/formal/results.sh``). Induction, BMC and
-cover jobs are limited to 540 s and pdr jobs to 1,200 s. A property is
-proved by k-induction (smtbmc with yices, depth 40) or by abc pdr. A bounded
-result means that no failure exists within that many cycles after reset,
-which is not a proof.
+The checks hold from the end of reset, and the tags of a cache count as
+empty until its reset walk has ended. They used to start at the end of the
+walk, and the induction step then began inside the walk with every other
+register free.
+
+The harness reads the internal signals below. A renamed signal stops the
+read of the harness, so ``make formal`` fails rather than passing.
+
+=================================== ==========================================
+Instance in ``jl2_top``             Signals
+=================================== ==========================================
+``jl2_top``                         ``vb_valid_vec``, ``vb_line_flat``,
+                                    ``vb_state_flat``, ``iq_valid_vec``,
+                                    ``iq_line_flat``
+``u_tag_array``                     ``init_done_reg``, ``walk_reg``,
+                                    ``walk_set_reg``, ``mem`` of
+                                    ``u_core_tags`` and ``u_snoop_tags``
+``u_mshr.g_entry[m].u_entry``       ``valid_reg``, ``phase_reg``,
+                                    ``kind_reg``, ``line_reg``
+``u_victim_buf``                    ``busy_reg``, ``kind_reg``,
+                                    ``phase_reg``, ``state_reg``,
+                                    ``line_reg``
+``u_snoop``                         ``ent_state_reg``, ``ent_line_reg``
+``u_fabric_if``                     ``req_crd_reg``, ``rsp_crd_reg``,
+                                    ``dat_crd_reg``
+``u_fabric_if.u_fabric_in``         ``snp_in_valid_reg``, ``snp_in_line_reg``,
+                                    ``dat_in_valid_reg``, ``dat_in_line_reg``
+=================================== ==========================================
+
+``make formal`` reads the harness once with Yosys. For each property in turn
+it starts the induction job (smtbmc with yices, lengths up to 40, two solver
+processes) and the pdr job (abc pdr, one process) together
+(``dv/formal/race.sh``). The first of the two to end with a pass or a
+failure decides, and the other is stopped. Both are limited to 21,600 s.
+Then ``base_bmc`` checks every property, harness check and invariant
+together from reset to depth 40, and the cover and home-rule jobs run.
+``dv/formal/results.sh`` prints one line per property: proved with its
+engine, depth and time, failed with the failing assertion and its trace, or
+undecided with the deepest depth to which no failure exists. An undecided
+property fails the target. The jobs ``own_step``, ``dirty_step`` and
+``retire_step`` run the induction step alone at length 3 and write its
+counterexample. ``open_pdr`` runs pdr on single ownership, dirty data and
+the retire bound in one process, each decided on its own (``abc
+--keep-going pdr``), for a host with few free solver slots.
 
 The AIGER export of the pdr jobs used to stop on x bits. They come from the
 30 ``$shiftx`` cells that Yosys builds for variable part selects that can
@@ -412,78 +514,140 @@ allows, so a pdr pass would hold for the RTL, while a pdr failure trace
 would have to be checked against the RTL. The induction jobs are read
 without this step.
 
-The results below were measured on the harness as ``make formal`` reads it,
-on the RTL of commit 35d1fae, at load averages of 15 to 30 on the 8-core
-host. Each job was started with sby as ``make formal`` starts it, one at a
-time, and the result lines were printed by ``dv/formal/results.sh``. The
-whole target was not run in one pass, and the cover job, the home-rule job
-and the pdr job of queued silence were not rerun for these figures.
+The results below were measured on the RTL of commit d7e4256 (the main
+branch before the restructuring of ``jl2_mshr``, ``jl2_req_pipe``,
+``jl2_victim_buf``, ``jl2_snoop`` and ``jl2_core_if``), at load averages of
+30 to 66 on the 8-core host, with at most three solver processes at once.
+The target was not run in one pass. The jobs were started with sby as the
+target starts them: ``own_step`` three times, ``queued_step`` once,
+``open_pdr`` once in place of the three separate pdr jobs, to stay within
+the three solver processes beside the rumur run, and ``base_bmc`` once. The
+induction jobs of the four properties, ``dirty_step``, ``retire_step``, the
+cover job and the home-rule job were not run. Queued silence is proved by
+its induction step at length 6 together with the base case of
+``base_bmc``, which covers more than six steps. Every run still open at
+02:50 UTC was stopped then, and the figures are those reached.
 
-================ ============================= ====================== =====================
-Property         k-induction                   abc pdr                Result
-================ ============================= ====================== =====================
-Single ownership Base case passed to depth     Ran, no result after   Bounded to depth 23
-                 23, induction undecided at    1,200 s (frame 11)
-                 length 11 when time ran out
-Dirty data once  Base case passed to depth     Ran, no result after   Bounded to depth 23
-                 23, induction undecided at    1,200 s (frame 9)
-                 length 12
-Queued silence   Proved, depth 6 (83 s)        Not run                Proved
-Retire bound     Base case passed to depth     Ran, no result after   Bounded to depth 34
-                 34, induction undecided at    1,200 s (frame 17)
-                 length 13
-================ ============================= ====================== =====================
+================ ========================== ============================= =============================
+Property         Induction                  abc pdr (``open_pdr``)        Result
+================ ========================== ============================= =============================
+Single ownership Step at length 3 fails     No result and no              Undecided, no failure to
+                 (third counterexample      counterexample after          depth 20
+                 below)                     6,387 s
+Dirty data once  Not run                    As above (same run)           Undecided, no failure to
+                                                                          depth 20
+Queued silence   Step at length 6 passes    Not run                       Proved, k-induction depth 6
+                 (322 s), base case in
+                 ``base_bmc``
+Retire bound     Not run                    As above (same run)           Undecided, no failure to
+                                                                          depth 20
+================ ========================== ============================= =============================
 
-The inductions of single ownership and dirty data ran with the invariants
-i_directory to i_stale_held. The invariant i_home_bounded was added after
-them. All five invariants passed ``inv_bmc`` to depth 22, when its time ran
-out, and the first four had passed an earlier ``inv_bmc`` run to depth 24.
+The pdr process had 546 s of CPU time in its 6,387 s of wall time and had
+found no counterexample for any of the three properties. ``base_bmc``
+checked every property, harness check and the fifteen
+invariants together from reset with no failure to depth 20 in
+2,382 s, below the depths of 23 and 34 of the earlier runs, which
+checked fewer assertions. The random run of the harness (ten seeds of
+20,000 cycles, the binary of ``make formal-sim``) passed every seed with all
+fifteen invariants checked in every cycle, with 1,248 to 1,298 fabric
+requests and 221 to 245 memory writes per seed and a longest retire wait of
+70 counted cycles.
 
-The first grant reaches a cache about 12 cycles after reset, so a depth of
-23 to 34 covers one or two transactions per line with their snoops. The
-retire bound counts 133 cycles, so no violation of it can appear within
-that depth, and its bounded result checks nothing beyond the counter. To
-see why the inductions do not close, single ownership was also run with
-the invariants at depth 2, where the induction fails within a minute. The
-first counterexample started from a home with three requests in a queue of
-two, which i_home_bounded now excludes. The second starts from a state that
-no run reaches: cache 0 holds line B in M and the home lists it as owner
-with nothing queued for the line, and in the next cycle the line leaves the
-tags with no victim entry and no message for it. Ruling that out needs
-invariants over the request pipeline stages that evict or invalidate a
-line, and the harness names none of them, so the two inductions stay
-undecided. The retire bound would need invariants that
-relate the wait counter to the MSHR phases and to everything an MSHR waits
-for, and none were written.
+The induction step of single ownership was run three times at length 3,
+each time after adding the invariants that its last counterexample broke.
+The first started with both snoop entries of cache 0 busy on line B, which
+cache 0 held in M, with no snoop of the home open, and the line left the
+tags with no victim entry and no message. That gave i_snoop_open, the line
+invariants and i_tag_copies. The second started inside the reset walk of
+cache 0, where the checks were off and every other register was free. That
+gave the checks from reset, i_walk, and i_credits, i_link_lines,
+i_victim_home and i_mshr_home. The third counterexample starts from victim
+entries with encodings that no entry takes (state 6, kind 3), a victim
+entry of cache 0 that takes a WbAck the home never sent (it sits in the
+inbound response queue of ``jl2_fabric_in``), and a snoop entry that
+becomes busy from a result of the snoop lookup stage with no snoop of the
+home open. The induction still lacks invariants on the valid encodings of
+every MSHR, victim and snoop entry, on the inbound response and data queues
+of ``jl2_fabric_in`` against the phases of the home, and on the stage
+registers of the snoop lookup and of the request pipeline (P1 to P3 and the
+P4 tag write) against the MSHR, victim and snoop books. The retire bound
+also needs its wait counter related to the MSHR phases and to every cycle
+an MSHR may wait. Single ownership, dirty data once and the retire bound
+therefore remain undecided, and ``make formal`` fails.
 
-In the run recorded before these figures, the cover job reached an accepted
-core request (step 6), a core response (step 8), a fabric request (step 10)
-and a grant beat (step 13) before its 540 s ran out at step 24. An M grant, a memory write, a queued
+In an earlier run on the harness that started its checks at the end of the
+walk, the cover job reached an accepted core request (step 6), a core
+response (step 8), a fabric request (step 10) and a grant beat (step 13)
+before its 540 s ran out at step 24. An M grant, a memory write, a queued
 invalidation and dirty snoop data were not reached in that time. An
 earlier and longer run of the same covers reached the queued invalidation
 at step 26. The harness check of the home rules ran without a failure to
-depth 21 in that run. The random run of the harness (``make formal-sim``,
-ten seeds of 20,000 cycles) passed every seed with the invariants
-i_directory to i_stale_held checked in every cycle, with 1,248 to 1,298
-fabric requests and 221 to 245 memory writes per seed. Its longest retire
-wait was 70 counted cycles, against the bound of 133.
+depth 21 in that run. The retire bound counts 133 cycles, so no violation
+of it can appear within the depths above, and its bounded result checks
+nothing beyond the counter.
 
 The same properties run in simulation as listed below.
 
 ================ ==============================================================
 Property         Verilator check
 ================ ==============================================================
-Single ownership The ownership check of the reference model, fed by
+Single ownership a_single_owner of jl2_coh_chk, which fails in the cycle
+                 after the ownership check of the reference model (fed by
                  jl2_coh_chk, jl2_sys_vb_chk and jl2_sys_iq_chk, with the same
-                 state per cache and the same three rules
-Dirty data once  None. jl2_top_chk checks dirty data at the ports only: no
-                 EvictClean, clean SnpResp or Writeback data in state I for a
-                 line it saw made dirty, and no dirty Writeback data from a
-                 cache that gave the line away
+                 state per cache and the same three rules) reports an error
+Dirty data once  a_dirty_kept and a_dirty_once of jl2_dirty_chk, per cache,
+                 on its tag writes, victim entries and outbound messages
+                 (below)
 Queued silence   The three assertions of jl2_sys_iq_chk, on the same messages
                  against the queue of the cycle before
 Retire bound     jl2_retire_chk, the same module the harness reads
 ================ ==============================================================
+
+``jl2_dirty_chk`` keeps a shadow of the core tag copy, written from the tag
+writes, and reads the victim entries that answer snoops. A line is held
+dirty while it is M or O in either. A handoff is a SnpResp in state I with
+data, or the second beat of Writeback data in M or O. A SnpResp O keeps the
+line in the cache and is not a handoff. Every time a line becomes held
+dirty it owes one handoff. ``a_dirty_once`` fails on a handoff that nothing
+owes. ``a_dirty_kept`` fails when a line stops being held dirty and its
+handoff does not follow within 4,096 cycles in which both outbound links
+hold a credit, or when the line is held dirty again before it. A line that
+moves from the tags to a victim entry may be absent for up to two cycles.
+
+Each of the four checks was seen to fail on a broken copy of the RTL. The
+tree was copied to ``/tmp``, one line was changed there, build ``two`` was
+made with ``make BUILD_JOBS=2 build/tb/two/Vjl2_tb_top`` and one test was
+run with ``build/tb/two/Vjl2_tb_top +TEST=<test> +SEED=1 +verilator+seed+1
++verilator+rand+reset+2``. The copies and their results are listed below.
+
+================ ================================================ ===================== ==============
+Check            Line changed                                     Test                  Result
+================ ================================================ ===================== ==============
+a_single_owner   ``jl2_req_decide.v`` 732, a SnpShared keeps the  ``rand_2c``           Not run
+                 state of an E or S hit (``hit_state`` for
+                 ```JL2_ST_S``)
+a_dirty_once     ``jl2_victim_buf.v`` 209, a SnpInv leaves a      ``rand_2c``           Not run
+                 victim entry in its state (``state_reg[i]`` for
+                 ```JL2_ST_I``)
+queued silence   ``jl2_mshr.v`` 500, the MSHR request ignores the ``fence_snoop``        Not run
+(jl2_sys_iq_chk) invalidation queue (``req_queued`` tied low)
+a_retire_bound   ``jl2_mshr_entry.v`` 466, CompAck waits for an   ``rand_2c``           Not run
+                 LR release (``ack_pend`` needs ``lr_done_reg``)
+================ ================================================ ===================== ==============
+
+None of the four broken copies was seen to fail in Verilator, so this
+demonstration is missing. The copies were made and the builds of all four
+were started, but at a load average of about 60 on the host each copy
+needed a full build (Verilator orders the model differently after a
+one-line change, so no compiled file came from the cache), and the two
+builds that ran longest had compiled about 30 of 91 files after an hour
+when they were stopped. The unbroken build ``two`` with ``jl2_dirty_chk``
+and the new ``a_single_owner`` ran the 49 runs of build ``two`` in the
+lists of ``make test`` (``dv/tb/run_tests.sh`` with TEST_JOBS=2): 47 passed,
+and ``fence_mp`` and ``fence_mp_nofence`` (seed 1) ran into the 600 s limit
+of the runner at that load and passed when run again alone with a limit of
+1,500 s (460 s and 420 s).
 
 7 Checkers
 ==========
@@ -538,7 +702,10 @@ jl2_victim_buf_chk jl2_victim_buf Slot life, handshakes, beat 1 after beat 0, da
 jl2_sys_iq_chk     jl2_inv_queue  No message for a queued line, and a mirror of the queue
                                   for the ownership check
 jl2_sys_vb_chk     jl2_victim_buf Mirror of the victim buffer for the ownership check
-jl2_coh_chk        jl2_tag_array  Mirror of the core tag copy for the ownership check
+jl2_coh_chk        jl2_tag_array  Mirror of the core tag copy for the ownership check, and
+                                  a_single_owner on the errors of that check
+jl2_dirty_chk      jl2_top        Dirty data handed off exactly once (a_dirty_kept,
+                                  a_dirty_once)
 jl2_arb_cnt_chk    jl2_req_pipe   Counts of P0 install grants, snoop-op grants, cycles with
                                   a snoop op waiting, and installs granted while a snoop op
                                   waits, for the tests
@@ -1209,11 +1376,14 @@ Target             Runs
 ``make mutants``   Applies each row of ``dv/mutants/mutants.tsv`` to a copy of
                    the tree and runs its test (section 11.5). Fails when a row
                    differs from its recorded result
-``make model``     The four Murphi runs of section 5 with rumur, outside CI
-``make formal``    The SymbiYosys jobs of section 6 one after another, outside
-                   CI, then one result line per property. Fails unless every
-                   property is proved. ``make formal-book`` runs the two jobs
-                   of section 11.5.1 in the same way
+``make model``     The four Murphi runs of section 5 with rumur, outside CI.
+                   ``make model-full`` runs the protocol model with every
+                   feature on (section 5)
+``make formal``    The induction and pdr jobs of each property of section 6
+                   side by side, then the BMC, cover and home-rule jobs,
+                   outside CI, then one result line per property. Fails unless
+                   every property is proved. ``make formal-book`` runs the two
+                   jobs of section 11.5.1 one after another
 ``make coverage``  The test lists of ``make test`` on coverage builds (line,
                    branch and covergroup points), outside CI. It prints the RTL
                    line and branch figures and the cover points hit and missed,

@@ -26,7 +26,9 @@ status_of() {
 
 left="ind pdr"
 while [ -n "$left" ]; do
-  wait -n "${pid[ind]}" "${pid[pdr]}" 2> /dev/null
+  running=()
+  for engine in $left; do running+=("${pid[$engine]}"); done
+  wait -n "${running[@]}" 2> /dev/null
   still=
   for engine in $left; do
     if kill -0 "${pid[$engine]}" 2> /dev/null; then

@@ -13,7 +13,13 @@ declare -A title=(
 )
 
 status_of() {
-  if [ -f "$1/status" ]; then awk 'NR == 1 {print $1}' "$1/status"; else echo MISSING; fi
+  if [ -f "$1/status" ]; then
+    awk 'NR == 1 {print $1}' "$1/status"
+  elif [ -d "$1" ]; then
+    echo STOPPED
+  else
+    echo MISSING
+  fi
 }
 
 option_of() {
@@ -63,8 +69,15 @@ for p in $properties; do
   s_pdr=$(status_of "$pdr")
   base_fail=0
   grep -q "returned FAIL for basecase\|returned FAIL$" "$ind/logfile.txt" 2> /dev/null && base_fail=1
+  step=$build/${p}_step
+  step_pass=0
+  grep -q "returned pass for induction" "$step/logfile.txt" 2> /dev/null && step_pass=1
   if [ "$s_ind" = PASS ]; then
     result="proved (k-induction, depth $(option_of "$ind" depth), $(seconds_of "$ind") s)"
+  elif [ $step_pass -eq 1 ] && [ "$(status_of "$build/base_bmc")" != FAIL ] &&
+    [ "$(base_depth "$build/base_bmc")" -ge "$(option_of "$step" depth)" ]; then
+    # Induction step alone, base case from the BMC of every assertion
+    result="proved (k-induction, depth $(option_of "$step" depth), step $(seconds_of "$step") s, base case in base_bmc)"
   elif [ "$s_pdr" = PASS ]; then
     result="proved (abc pdr, $(seconds_of "$pdr") s)"
   elif [ "$s_ind" = FAIL ] && [ $base_fail -eq 1 ]; then
@@ -73,7 +86,7 @@ for p in $properties; do
   elif [ "$s_pdr" = FAIL ]; then
     result="failed: $(failed_assertion "$pdr") (abc pdr), trace $(trace_of "$pdr")"
     unproved=1
-  elif [ "$s_ind" = MISSING ] && [ "$s_pdr" = MISSING ]; then
+  elif [ ! -d "$ind" ] && [ ! -d "$pdr" ] && [ ! -d "$step" ]; then
     result="not run"
     unproved=1
   else
@@ -82,7 +95,14 @@ for p in $properties; do
     d_bmc=$(base_depth "$build/base_bmc")
     [ "$(status_of "$build/base_bmc")" != FAIL ] && [ "$d_bmc" -gt "$depth" ] && depth=$d_bmc
     why=$(failed_assertion "$ind")
-    result="undecided, no failure to depth $depth (induction $s_ind${why:+ at $why}, pdr $s_pdr at frame $(pdr_frame "$pdr"))"
+    engine="induction $s_ind"
+    [ "$s_ind" = MISSING ] && engine="induction not run"
+    if [ ! -d "$ind" ] && [ -d "$step" ]; then
+      why=$(failed_assertion "$step")
+      engine="induction step $([ -n "$why" ] && echo FAIL || status_of "$step")"
+    fi
+    [ "$s_pdr" = MISSING ] && s_pdr="not run"
+    result="undecided, no failure to depth $depth ($engine${why:+ at $why}, pdr $s_pdr)"
     unproved=1
   fi
   printf "%-30s %s\n" "${title[$p]}" "$result"
