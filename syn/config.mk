@@ -1,9 +1,10 @@
 # ============================================================================
 # config.mk : OpenROAD flow settings for jl2_top on ASAP7
 # ============================================================================
-# Read by the stock flow for make synth and make pnr. JL2_BUILD names the
-# build, JL2_UNIT the module laid out as top (jl2_<unit>) and JL2_TOP_PARAMS
-# the top parameters as name/value pairs.
+# Read by the stock flow for make synth and make pnr, and included by the
+# block configs of make pnr (syn/jl2_<unit>/config.mk). JL2_BUILD names the
+# build, JL2_UNIT the module synthesized as top (jl2_<unit>) and
+# JL2_TOP_PARAMS the top parameters as name/value pairs.
 
 JL2_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 JL2_BUILD      ?= default
@@ -34,8 +35,10 @@ export ADDER_MAP_FILE     =
 # ============================================================================
 JL2_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 
+JL2_MACRO_LIBS = $(foreach m,$(JL2_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
 export ADDITIONAL_LEFS = $(foreach m,$(JL2_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(JL2_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export ADDITIONAL_LIBS = $(JL2_MACRO_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
 # ============================================================================
@@ -46,6 +49,39 @@ export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Hierarchical layout
+# ============================================================================
+# make pnr builds jl2_top (JL2_BUILD=pnr) with each unit hardened first as
+# a block from its own config and then placed as a macro.
+ifeq ($(JL2_BUILD)-$(JL2_UNIT),pnr-top)
+export BLOCKS = jl2_core_if jl2_req_pipe jl2_tag_array jl2_data_ctrl \
+                jl2_mshr jl2_victim_buf jl2_snoop jl2_inv_queue \
+                jl2_fabric_if jl2_regs
+
+JL2_BLOCK_DIR = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(1)/base
+JL2_BLOCK_LIB = $(call JL2_BLOCK_DIR,$(1))/$(1)_$(2).lib
+
+# Each block writes one model per corner (<block>_WC.lib, <block>_BC.lib),
+# but the flow adds only <block>_typ.lib, which is never written. The list
+# is overridden to keep that file out, and each corner reads its own model,
+# so hold between blocks is timed on the BC models.
+override export ADDITIONAL_LIBS = $(JL2_MACRO_LIBS) \
+  $(foreach b,$(BLOCKS),$(call JL2_BLOCK_LIB,$(b),WC))
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(JL2_MACRO_LIBS) \
+  $(foreach b,$(BLOCKS),$(call JL2_BLOCK_LIB,$(b),WC))
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(JL2_MACRO_LIBS) \
+  $(foreach b,$(BLOCKS),$(call JL2_BLOCK_LIB,$(b),BC))
+
+# Channels between the blocks for the nets that join them
+export MACRO_PLACE_HALO = 10 10
+
+# Models come with the abstract LEF, which the flow's block rule makes
+$(foreach b,$(BLOCKS),$(foreach c,WC BC,$(eval \
+  $(call JL2_BLOCK_LIB,$(b),$(c)): $(call JL2_BLOCK_DIR,$(b))/$(b).lef ; \
+    @test -f $$$$@ || { echo "no block model $$$$@"; exit 1; })))
+endif
 
 # ============================================================================
 # Floorplan and placement

@@ -26,18 +26,23 @@ set port_load         4.0
 
 set data_inputs [all_inputs -no_clocks]
 
-# Input delays are measured from the clock pin of one register of the block.
+# Port delays are measured from the clock pin of one register of the block.
 # A neighbour's flops sit on the same clock tree, so once the tree is built
-# the input arrival includes its insertion delay at every corner. Referenced
+# every port budget includes its insertion delay at every corner. Referenced
 # to the ideal clock instead, every input fails hold by the whole insertion
-# delay (57 ps at BC, 114 ps at WC in jl2_fabric_if). Before the tree exists
-# the reference pin has an ideal arrival and nothing changes.
+# delay (57 ps at BC, 114 ps at WC in jl2_fabric_if) and every output check
+# is short of it in setup. Before the tree exists the reference pin has an
+# ideal arrival and nothing changes. jl2_top has no register of its own in
+# the hierarchical layout, so there the clock pin of a block is used.
 set clock_reference [lindex [all_registers -clock_pins] 0]
+if {$clock_reference eq ""} {
+  set clock_reference [lindex [get_pins -of_objects [get_nets -of_objects [get_ports clk]] -filter "direction == input"] 0]
+}
 
 set_input_delay  -clock clk -max $input_delay_max  -reference_pin $clock_reference $data_inputs
 set_input_delay  -clock clk -min $input_delay_min  -reference_pin $clock_reference $data_inputs
-set_output_delay -clock clk -max $output_delay_max [all_outputs]
-set_output_delay -clock clk -min $output_delay_min [all_outputs]
+set_output_delay -clock clk -max $output_delay_max -reference_pin $clock_reference [all_outputs]
+set_output_delay -clock clk -min $output_delay_min -reference_pin $clock_reference [all_outputs]
 
 set_driving_cell -lib_cell $port_driver -pin Y $data_inputs
 set_load $port_load [all_outputs]

@@ -1,5 +1,5 @@
 # ============================================================================
-# pnr_timing.tcl : routed timing of one layout unit at both corners
+# pnr_timing.tcl : routed timing of a block or the top, both corners
 # ============================================================================
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
@@ -34,6 +34,41 @@ foreach {section command min_max} {
   foreach corner $::env(CORNERS) {
     puts $out [format "%s %.1f" $corner [sta::$command $min_max -scene $corner]]
   }
+}
+
+# Worst path of each check, with the block pins it runs between in the top
+puts $out "== worst_paths"
+foreach corner $::env(CORNERS) {
+  foreach min_max {max min} {
+    set path_end [lindex [find_timing_paths -path_delay $min_max -scene $corner \
+      -sort_by_slack -group_path_count 1 -endpoint_path_count 1] 0]
+    if {$path_end eq ""} {
+      puts $out "$corner $min_max none"
+      continue
+    }
+    set path  [$path_end path]
+    set start [[$path start_path] pin]
+    puts $out [format "%s %s %.1f %s %s" $corner $min_max \
+      [sta::time_sta_ui [$path_end slack]] [get_full_name $start] [get_full_name [$path pin]]]
+  }
+}
+
+# Ports reached from a register-file tile through logic alone. The tile
+# Liberty has one corner, so such an output has the same tile delay at BC.
+puts $out "== tile_outputs"
+set tiles [get_cells -quiet -filter "ref_name =~ fakeregfile_*" *]
+set tile_outputs {}
+if {[llength $tiles] > 0} {
+  foreach path_end [find_timing_paths -path_delay max -from $tiles -to [all_outputs] \
+                      -group_path_count 100000 -endpoint_path_count 1] {
+    lappend tile_outputs [get_full_name [[$path_end path] pin]]
+  }
+}
+if {[llength $tile_outputs] == 0} {
+  puts $out "none"
+}
+foreach port [lsort -dictionary -unique $tile_outputs] {
+  puts $out $port
 }
 
 puts $out "== end"

@@ -214,18 +214,22 @@ def step_result(logs, stem):
     return Path(str(logs).replace("/logs/", "/results/")) / f"{stem}.odb"
 
 
-def stage_reached(logs):
+def stage_reached(logs, name):
     done = "nothing"
     done_time = 0.0
-    for stem, name in FLOW_STEPS:
+    for stem, step in FLOW_STEPS:
         result = step_result(logs, stem)
         if not result.is_file() or result.stat().st_mtime < done_time:
             started = (logs / f"{stem}.log").is_file() or (logs / f"{stem}.tmp.log").is_file()
             if started:
-                return f"{done}, then {name} started and did not end"
+                return f"{done}, then {step} started and did not end"
             return done
-        done = name
+        done = step
         done_time = result.stat().st_mtime
+    results = Path(str(logs).replace("/logs/", "/results/"))
+    abstract = results / f"{name}.lef"
+    if name != "jl2_top" and abstract.is_file() and abstract.stat().st_mtime >= done_time:
+        done = "abstract"
     return done
 
 
@@ -244,15 +248,58 @@ def last_setup_slack(logs):
     return None
 
 
+def path_lines(lines, corners, path):
+    paths = {}
+    for line in lines:
+        fields = line.split()
+        if len(fields) == 3 and fields[2] == "none":
+            paths[(fields[0], fields[1])] = None
+        elif len(fields) == 5:
+            paths[(fields[0], fields[1])] = (parse_number(fields[2], path, "path slack"), fields[3], fields[4])
+        else:
+            raise ReportError(f"{path}: cannot parse path line '{line}'")
+    for corner in corners:
+        for check in ("max", "min"):
+            if (corner, check) not in paths:
+                raise ReportError(f"{path}: no {check} path at {corner}")
+    return paths
+
+
+# Port bits folded into buses, as "rd_data0[255:0]"
+def port_buses(lines, path):
+    if lines == ["none"]:
+        return []
+    buses = {}
+    for line in lines:
+        match = re.match(r"^([\w$]+)(?:\[(\d+)\])?$", line)
+        if not match:
+            raise ReportError(f"{path}: cannot parse port '{line}'")
+        bits = buses.setdefault(match.group(1), [])
+        if match.group(2) is not None:
+            bits.append(int(match.group(2)))
+    folded = []
+    for name, bits in sorted(buses.items()):
+        if not bits:
+            folded.append(name)
+        elif len(bits) == max(bits) - min(bits) + 1:
+            folded.append(f"{name}[{max(bits)}:{min(bits)}]")
+        else:
+            folded.append(f"{name} ({len(bits)} bits of [{max(bits)}:{min(bits)}])")
+    return folded
+
+
 def pnr_figures(reports, logs):
     timing_path = reports / "jl2_pnr_timing.rpt"
-    found = sections(timing_path, ["routed", "corners", "setup_ws", "setup_tns", "hold_ws", "hold_tns"])
+    found = sections(timing_path, ["routed", "corners", "setup_ws", "setup_tns", "hold_ws", "hold_tns",
+                                   "worst_paths", "tile_outputs"])
     if found["routed"] not in (["yes"], ["no"]):
         raise ReportError(f"{timing_path}: cannot parse section 'routed'")
     corners = found["corners"][0].split() if len(found["corners"]) == 1 else []
     if sorted(corners) != ["BC", "WC"]:
         raise ReportError(f"{timing_path}: corners '{' '.join(corners)}', expected WC and BC")
     figures = {"routed": found["routed"][0] == "yes", "corners": corners}
+    figures["paths"] = path_lines(found["worst_paths"], corners, timing_path)
+    figures["tile_outputs"] = port_buses(found["tile_outputs"], timing_path)
     for section in ["setup_ws", "setup_tns", "hold_ws", "hold_tns"]:
         values = {}
         for line in found[section]:
@@ -283,17 +330,83 @@ def pnr_figures(reports, logs):
     return figures
 
 
-def report_pnr(unit, reports):
+# A block's abstract holds one timing model per corner, which the top reads
+# at that corner
+def block_models(name, reports):
+    results = Path(str(reports).replace("/reports/", "/results/"))
+    missing = [f"{name}_{corner}.lib" for corner in ("WC", "BC")
+               if not (results / f"{name}_{corner}.lib").is_file()]
+    if not (results / f"{name}.lef").is_file():
+        missing.append(f"{name}.lef")
+    return missing
+
+
+# Written by /usr/bin/time -v around the flow run
+def run_usage(path):
+    text = read_text(path)
+    elapsed = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)", text)
+    memory = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    status = re.search(r"Exit status: (\d+)", text)
+    if not elapsed or not memory or not status:
+        raise ReportError(f"{path}: cannot parse run time, memory or exit status")
+    seconds = 0.0
+    for field in elapsed.group(1).split(":"):
+        seconds = seconds * 60 + parse_number(field, path, "elapsed time")
+    return seconds, int(memory.group(1)) / 1024 ** 2, int(status.group(1))
+
+
+# The flow closes every step log with its elapsed and CPU time and peak
+# memory. A step that kept more than one core busy here is taken to keep
+# both busy on a two-core machine, and any other to run on one.
+STEP_USAGE = re.compile(r"Elapsed time: (\S+)\[h:\]min:sec\. CPU time: user (\S+) sys (\S+) "
+                        r"\((\d+)%\)\. Peak memory: (\d+)KB\.")
+
+
+def step_usage(logs):
+    cpu_total = 0.0
+    two_cores = 0.0
+    peak = 0
+    steps = 0
+    for path in sorted(logs.glob("*.log")):
+        for match in STEP_USAGE.finditer(path.read_text(errors="replace")):
+            cpu = float(match.group(2)) + float(match.group(3))
+            cpu_total += cpu
+            two_cores += cpu / 2 if int(match.group(4)) > 100 else cpu
+            peak = max(peak, int(match.group(5)))
+            steps += 1
+    if steps == 0:
+        raise ReportError(f"{logs}: no step with a run time")
+    return cpu_total, two_cores, peak / 1024 ** 2
+
+
+def report_pnr(name, reports, time_path):
     logs = Path(str(reports).replace("/reports/", "/logs/"))
+    block = name != "jl2_top"
+    try:
+        usage = run_usage(time_path)
+        usage_text = f"{usage[0] / 60:.1f} min, peak {usage[1]:.1f} GB, exit {usage[2]}"
+    except ReportError as error:
+        usage_text = f"unknown ({error})"
+    try:
+        cpu_total, two_cores, step_peak = step_usage(logs)
+        steps_text = (f"CPU {cpu_total / 60:.1f} min, largest step {step_peak:.1f} GB, "
+                      f"two cores about {two_cores / 60:.0f} min")
+    except ReportError as error:
+        steps_text = f"unknown ({error})"
     try:
         figures = pnr_figures(reports, logs)
+        missing = block_models(name, reports) if block else []
+        if missing:
+            raise ReportError(f"abstract incomplete, missing {', '.join(missing)}")
     except ReportError as error:
-        print(f"pnr {unit}: not finished")
-        print(f"  last step done   {stage_reached(logs)}")
+        print(f"pnr {name}: not finished")
+        print(f"  last step done   {stage_reached(logs, name)}")
         print(f"  {error}")
         slack = last_setup_slack(logs)
         if slack:
             print(f"  setup slack      {slack[1]:.1f} ps after {slack[0]}")
+        print(f"  last run         {usage_text}")
+        print(f"  flow steps       {steps_text}")
         return False
 
     misses = []
@@ -307,7 +420,7 @@ def report_pnr(unit, reports):
         if figures["hold_ws"][corner] < 0:
             misses.append(f"hold at {corner}")
 
-    print(f"pnr {unit}")
+    print(f"pnr {name}")
     print(f"  routed           {'yes' if figures['routed'] else 'no'}")
     for corner in figures["corners"]:
         print(f"  setup slack {corner}   {figures['setup_ws'][corner]:.1f} ps, "
@@ -321,13 +434,25 @@ def report_pnr(unit, reports):
     for corner in figures["corners"]:
         print(f"  power {corner}         {figures['power'][corner] * 1e3:.3f} mW")
     print(f"  router DRC       {figures['drc']}")
+    for (corner, check), worst in sorted(figures["paths"].items()):
+        label = f"worst {'setup' if check == 'max' else 'hold'} {corner}"
+        if worst is None:
+            print(f"  {label:<16} none")
+        else:
+            print(f"  {label:<16} {worst[0]:.1f} ps, {worst[1]} -> {worst[2]}")
+    print(f"  tile outputs     {', '.join(figures['tile_outputs']) or 'none'}")
+    if block:
+        print(f"  models           {name}_WC.lib, {name}_BC.lib")
+    print(f"  last run         {usage_text}")
+    print(f"  flow steps       {steps_text}")
     print(f"  result           {'met' if not misses else 'missed: ' + ', '.join(misses)}")
     return not misses
 
 
 def main():
     if len(sys.argv) < 3 or sys.argv[1] not in ("synth", "synth-stat", "pnr"):
-        print("usage: report.py synth|synth-stat|pnr build=reports_dir ...", file=sys.stderr)
+        print("usage: report.py synth|synth-stat build=reports_dir ...", file=sys.stderr)
+        print("       report.py pnr name=reports_dir,time_file ...", file=sys.stderr)
         return 2
     mode = sys.argv[1]
     passed = True
@@ -341,12 +466,15 @@ def main():
             elif mode == "synth-stat":
                 report_synth_stat(build, Path(folder))
             else:
-                passed = report_pnr(build, Path(folder)) and passed
+                folder, _, time_file = folder.partition(",")
+                if not time_file:
+                    raise ReportError(f"argument '{argument}' is not name=reports_dir,time_file")
+                passed = report_pnr(build, Path(folder), Path(time_file)) and passed
     except ReportError as error:
         print(f"report: {error}", file=sys.stderr)
         return 1
     if not passed:
-        print("report: layout unfinished or missed for at least one unit", file=sys.stderr)
+        print("report: layout unfinished or missed for the top or a block", file=sys.stderr)
         return 1
     return 0
 

@@ -72,28 +72,37 @@ $(addprefix synth-paths-,$(SYN_BUILDS)): synth-paths-%: syn-tools
 # ============================================================================
 # Layout
 # ============================================================================
-# jl2_top holds no logic of its own, so the layout build (32 KiB, 4 ways) is
-# laid out unit by unit, each unit as its own top. Units that map past 40,000
-# cells at the default queue sizes run at a smaller tested size: jl2_mshr
-# with MSHRS=4 (68,423 cells at 16, 19,973 at 4) and jl2_snoop with
-# SNOOP_DEPTH=2 (40,212 cells at 8). jl2_req_pipe is laid out whole with
-# MSHRS=4 to match jl2_mshr, at 41,483 cells (42,856 at 16). ABC maps every
-# unit with its area script. jl2_tag_array is almost all macro, and its six
-# tiles do not fit a die at the usual 40% utilization.
-PNR_UNITS := req_pipe mshr snoop core_if data_ctrl tag_array victim_buf \
-             fabric_if inv_queue regs
+# jl2_top of the layout build (32 KiB, 4 ways) is laid out in the flow's
+# hierarchical mode. Every unit is a block with its own config
+# (syn/jl2_<unit>/config.mk), hardened at the build's parameters with its
+# RAM macros inside and written as an abstract. jl2_top is then placed and
+# routed with the blocks as macros, and its timing includes every path
+# between blocks. make -jN pnr hardens N blocks at a time.
+PNR_UNITS := core_if req_pipe tag_array data_ctrl mshr victim_buf snoop \
+             inv_queue fabric_if regs
 
-$(foreach u,$(PNR_UNITS),$(eval PARAMS_pnr_$(u) := $(PARAMS_layout)))
-PARAMS_pnr_mshr     := $(PARAMS_layout) MSHRS=4
-PARAMS_pnr_snoop    := $(PARAMS_layout) SNOOP_DEPTH=2
-PARAMS_pnr_req_pipe := $(PARAMS_layout) MSHRS=4
+PARAMS_pnr := $(PARAMS_layout)
+PNR_DIR    := $(SYN_DIR)/$(PNR_BUILD)
 
-$(foreach u,$(PNR_UNITS),$(eval UTILIZATION_pnr_$(u) := 40))
-UTILIZATION_pnr_tag_array := 20
+pnr_flow    = $(call flow_make,$(PNR_BUILD)) $(if $(1),DESIGN_CONFIG=$(abspath syn/jl2_$(1)/config.mk))
+pnr_name    = jl2_$(if $(1),$(1),top)
+pnr_reports = $(abspath $(PNR_DIR))/reports/asap7/jl2_$(PNR_BUILD)$(if $(1),_jl2_$(1))/base
+pnr_args    = $(call pnr_name,$(1))=$(call pnr_reports,$(1)),$(abspath $(PNR_DIR))/$(call pnr_name,$(1)).time
 
-pnr_flow = $(call flow_make,pnr_$(1)) JL2_UNIT=$(1) ABC_AREA=1 \
-  CORE_UTILIZATION=$(UTILIZATION_pnr_$(1))
-pnr_reports = $(foreach u,$(PNR_UNITS),$(u)=$(call syn_reports,pnr_$(u)))
+# Each run is timed for its wall-clock time and peak memory
+define pnr_run
+	@mkdir -p $(PNR_DIR)
+	@echo "pnr $(call pnr_name,$(1)): $(PARAMS_pnr)"
+	@/usr/bin/time -v -o $(PNR_DIR)/$(call pnr_name,$(1)).time $(call pnr_flow,$(1)) $(2) \
+	  > $(PNR_DIR)/$(call pnr_name,$(1)).log 2>&1 \
+	  || { tail -30 $(PNR_DIR)/$(call pnr_name,$(1)).log; \
+	       echo "pnr $(call pnr_name,$(1)): flow failed, see $(PNR_DIR)/$(call pnr_name,$(1)).log"; exit 1; }
+	@rm -f $(call pnr_reports,$(1))/jl2_pnr_timing.rpt
+	@$(call pnr_flow,$(1)) RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=jl2_pnr_timing run \
+	  > $(PNR_DIR)/$(call pnr_name,$(1)).timing.log 2>&1 \
+	  || { tail -30 $(PNR_DIR)/$(call pnr_name,$(1)).timing.log; \
+	       echo "pnr $(call pnr_name,$(1)): timing failed, see $(PNR_DIR)/$(call pnr_name,$(1)).timing.log"; exit 1; }
+endef
 
 # One unit of the layout build synthesized alone, with the layout's ABC
 # script, for its cell count
@@ -108,24 +117,23 @@ $(addprefix synth-unit-,$(PNR_UNITS)): synth-unit-%: syn-tools
 	  || { tail -30 $(SYN_DIR)/unit_$*/synth.log; echo "synth-unit $*: flow failed, see $(SYN_DIR)/unit_$*/synth.log"; exit 1; }
 	@python3 syn/report.py synth-stat $*=$(call syn_reports,unit_$*)
 
-.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr pnr-report pnr-top $(addprefix pnr-block-,$(PNR_UNITS))
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
-	@python3 syn/report.py pnr $(pnr_reports)
+# Reports every block and the top, also after a failed run
+pnr:
+	@status=0; $(MAKE) --no-print-directory -k pnr-top || status=1; \
+	  python3 syn/report.py pnr $(foreach u,top $(PNR_UNITS),$(call pnr_args,$(filter-out top,$(u)))) \
+	  || status=1; exit $$status
 
-# Prints what the unit runs reached so far, and fails for any unit unfinished
 pnr-report:
-	@python3 syn/report.py pnr $(pnr_reports)
+	@python3 syn/report.py pnr $(foreach u,top $(PNR_UNITS),$(call pnr_args,$(filter-out top,$(u))))
 
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%: syn-tools
-	@mkdir -p $(SYN_DIR)/pnr_$*
-	@echo "pnr $*: $(PARAMS_pnr_$*)"
-	@$(call pnr_flow,$*) > $(SYN_DIR)/pnr_$*/pnr.log 2>&1 \
-	  || { tail -30 $(SYN_DIR)/pnr_$*/pnr.log; echo "pnr $*: flow failed, see $(SYN_DIR)/pnr_$*/pnr.log"; exit 1; }
-	@rm -f $(call syn_reports,pnr_$*)/jl2_pnr_timing.rpt
-	@$(call pnr_flow,$*) RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=jl2_pnr_timing run \
-	  > $(SYN_DIR)/pnr_$*/pnr_timing.log 2>&1 \
-	  || { tail -30 $(SYN_DIR)/pnr_$*/pnr_timing.log; echo "pnr $*: timing failed, see $(SYN_DIR)/pnr_$*/pnr_timing.log"; exit 1; }
+# A block runs the flow's own block target, as the top's flow would
+$(addprefix pnr-block-,$(PNR_UNITS)): pnr-block-%: syn-tools
+	$(call pnr_run,$*,generate_abstract)
+
+pnr-top: $(addprefix pnr-block-,$(PNR_UNITS))
+	$(call pnr_run,)
 
 # ============================================================================
 # Gate-level tests

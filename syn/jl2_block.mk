@@ -1,0 +1,18 @@
+# ============================================================================
+# jl2_block.mk : shared settings of the layout blocks
+# ============================================================================
+
+include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
+
+# The top's flow finds each block's results under its own nickname
+export DESIGN_NICKNAME = jl2_$(JL2_BUILD)_$(DESIGN_NAME)
+
+export ABC_AREA = 1
+
+# ============================================================================
+# Abstract
+# ============================================================================
+# Signals and power stay at M5 and below. The top routes over the block on
+# M6 and M7 and connects its M6 stripes to the block's M5 grid.
+export PDN_TCL           = $(JL2_ROOT)/syn/jl2_block_pdn.tcl
+export MAX_ROUTING_LAYER = M5

@@ -1,0 +1,11 @@
+# ============================================================================
+# config.mk : jl2_tag_array block of make pnr
+# ============================================================================
+
+override JL2_UNIT = tag_array
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../jl2_block.mk
+
+# Six tiles and little logic. At 40% the tiles do not fit the die and
+# macro placement stops.
+export CORE_UTILIZATION = 20
