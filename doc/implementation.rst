@@ -31,12 +31,13 @@ Build     Parameters                                     Target
 ========= ============================================== =======================
 default   Default parameters (256 KiB, 8 ways)           ``make synth``
 layout    CAPACITY=32768 WAYS=4                          ``make synth``
-pnr_<u>   CAPACITY=32768 WAYS=4, one unit (section 7)    ``make pnr``
+pnr       CAPACITY=32768 WAYS=4, ten blocks (section 7)  ``make pnr``
 ========= ============================================== =======================
 
 The layout build synthesizes to about 181,000 cells, which is more than the
-flow places and routes within the run time and memory of one machine.
-``make pnr`` therefore lays it out unit by unit, as section 7 describes.
+flow places and routes flat within the run time and memory of one machine.
+``make pnr`` therefore lays it out in the flow's hierarchical mode, with each
+unit hardened as a block, as section 7 describes.
 
 2 Register-file macros
 ======================
@@ -56,17 +57,18 @@ simulation.
 One clock, ``clk``, has a period of 2778 ps (360 MHz). Every neighbour is
 assumed to launch and capture on flops at the port and to use 30% of the
 cycle for its own logic and wire. The SDC has no timing exception, and it
-names no design, so it serves ``jl2_top`` and every unit laid out alone.
+names no design, so it serves ``jl2_top`` and every block of the layout.
 
-Input delays are given from the clock pin of one register of the block
-(``-reference_pin``). Before clock-tree synthesis that pin has an ideal
+Input and output delays are given from the clock pin of one register of the
+block (``-reference_pin``). Before clock-tree synthesis that pin has an ideal
 arrival and the delays are those of the table. Afterwards they include the
-insertion delay of the tree, which a neighbour's launching flops see too.
-Given from the ideal clock, every input of ``jl2_fabric_if`` failed hold by
-57 ps at BC and 114 ps at WC after the tree was built, and the flow stopped
-after 1,815 hold buffers with the violation unrepaired. Output delays are
-given from the ideal clock, which makes their setup check pessimistic by the
-insertion delay and their hold check easy to meet.
+insertion delay of the tree, which a neighbour's flops see too. Given from
+the ideal clock, every input of ``jl2_fabric_if`` failed hold by 57 ps at BC
+and 114 ps at WC after the tree was built, and an output check was short by
+the whole insertion delay in setup (``jl2_mshr`` missed by 0.004 ps at
+``ack_line[32]``). ``jl2_top`` has no register of its own in the
+hierarchical layout, so there the delays are given from the clock pin of
+one block.
 
 The port constraints are listed below.
 
@@ -245,119 +247,105 @@ The tests were seen to fail on broken copies of the netlist, as section
 7 Layout
 ========
 
-7.1 Partition
+7.1 Hierarchy
 -------------
 
-``jl2_top`` contains no logic of its own, only the instances of its units
-and the nets between them. ``make pnr`` lays out the layout build (32 KiB, 4
-ways) one unit at a time, each unit synthesized, placed and routed as its
-own top from ``syn/config.mk`` and ``syn/jl2_top.sdc``. The RAM wrappers and
-their macros are laid out inside the unit that owns them. A unit that maps
-to more than about 40,000 cells at the default queue sizes is laid out at
-its smallest tested size instead. The units run one after another, or in
-parallel with ``make -jN pnr``, and each works in ``build/syn/pnr_<unit>``.
+``make pnr`` lays out ``jl2_top`` of the layout build (32 KiB, 4 ways, every
+other parameter at its default) in the hierarchical mode of the flow
+(``BLOCKS``). Each of the ten units instanced by ``jl2_top`` is a block with
+its own configuration, ``syn/jl2_<unit>/config.mk``, which names the unit and
+includes the shared block settings of ``syn/jl2_block.mk`` and through them
+``syn/config.mk``. Every block is synthesized, placed and routed to GDS at
+the parameters of the build, with the register-file tiles of its RAM wrappers
+inside it. It is then written as an abstract: a LEF view and one Liberty
+timing model per corner. ``jl2_top`` is synthesized with the blocks as black
+boxes and placed, routed and timed with the blocks as macros, so every path
+that crosses blocks is timed whole on the blocks' models. One SDC
+(``syn/jl2_top.sdc``) constrains every block and the top.
 
-The units, their parameters and their sizes after synthesis (ABC area
-script) are listed below.
+The blocks and their register-file tiles are listed below.
 
-============== ============================ =========== =========== ======
-Unit           Parameters laid out          Cells,      Cells,      Macros
-                                            defaults    laid out
-============== ============================ =========== =========== ======
-jl2_req_pipe   MSHRS=4                      42,856      41,483      7
-jl2_mshr       MSHRS=4                      68,423      19,973      0
-jl2_snoop      SNOOP_DEPTH=2                40,212      13,251      0
-jl2_victim_buf defaults                     32,607      32,607      0
-jl2_data_ctrl  defaults                     30,400      30,400      32
-jl2_core_if    defaults                     17,074      17,074      0
-jl2_fabric_if  defaults                     6,383       6,383       0
-jl2_inv_queue  defaults                     3,191       3,191       0
-jl2_regs       defaults                     657         657         0
-jl2_tag_array  defaults                     240         240         6
-============== ============================ =========== =========== ======
+============== ============================== =================================
+Block          Tiles                          Own settings
+============== ============================== =================================
+jl2_req_pipe   7 ``fakeregfile_32x46``        .
+jl2_mshr       12 ``fakeregfile_32x46``       .
+jl2_data_ctrl  32 ``fakeregfile_128x64``      .
+jl2_tag_array  6 ``fakeregfile_128x64``       20% utilization
+jl2_victim_buf none                           .
+jl2_snoop      none                           .
+jl2_core_if    none                           .
+jl2_fabric_if  none                           .
+jl2_inv_queue  none                           .
+jl2_regs       none                           .
+============== ============================== =================================
 
-Every unit is laid out with CAPACITY=32768 and WAYS=4. ``jl2_req_pipe`` is
-laid out whole at MSHRS=4 to match ``jl2_mshr``, although it stays slightly
-above 40,000 cells. Its size hardly depends on MSHRS and it was not split.
-The macros are ``fakeregfile_128x64`` tiles in ``jl2_data_ctrl`` and
-``jl2_tag_array`` and ``fakeregfile_32x46`` tiles in the replay queue of
-``jl2_req_pipe``.
+``make pnr`` hardens the blocks one after another and then lays out the top.
+``make -jN pnr`` hardens N blocks at once, and ``make pnr-block-<unit>``
+hardens one. ``FLOW_CORES`` sets the threads of each run. Every run works in
+``build/syn/pnr``, and the flow redoes a step only when its inputs changed.
+``make pnr`` then prints the figures of the top and of every block through
+``syn/report.py``, and ``make pnr-report`` prints them again. Both fail when
+a block or the top is unfinished, misses timing or has a router DRC
+violation, or when a report, a line of it or a block model is missing.
 
-7.2 Floorplan settings
-----------------------
+7.2 Blocks
+----------
 
-The core is sized for 40% utilization at an aspect ratio of 1.
-``jl2_tag_array`` is the exception at 20%, because its six tiles did not fit
-the die at 40% and macro placement stopped. Pins are placed one routing
-track apart (``PLACE_PINS_ARGS``). With the default spacing of two tracks the
-2,574 pins of ``jl2_fabric_if`` did not fit its die, and ``jl2_req_pipe`` has
-5,254 pins.
+A block routes its signals and its power grid on M5 and below
+(``MAX_ROUTING_LAYER``, ``syn/jl2_block_pdn.tcl``). The M5 stripes of its
+grid are its power pins, so the top can run its M6 stripes across the block,
+connect them to these pins, and route its own signals over the block on M6
+and M7. This is the arrangement of the platform's block grid, with a grid
+added for the M4 power pins of the tiles. Pins are placed on M4 and M5, one
+track apart. Synthesis uses the ABC area script. The core is sized for 40%
+utilization, except in ``jl2_tag_array``, whose six tiles did not fit a die
+at 40%.
 
-Each unit is timed alone against the port budgets of section 3, so a path
-that crosses units is checked as two halves, each within its own budget.
-The sum of the halves is not checked by ``make pnr``.
+7.3 Top
+-------
 
-7.3 Results
+With two corners set, the flow writes each block's timing models as
+``<block>_WC.lib`` and ``<block>_BC.lib``, but its ``BLOCKS`` mode adds only
+``<block>_typ.lib`` to the libraries, which is never written.
+``syn/config.mk`` therefore replaces the additional libraries of the top by
+the WC models, which synthesis reads to keep the blocks as black boxes, and
+puts each block's WC model into ``WC_LIB_FILES`` and its BC model into
+``BC_LIB_FILES``. Setup between blocks is timed at WC on the WC models and
+hold at BC on the BC models. Each model depends on its block's LEF, which the
+flow's block rule makes, so the top's own flow hardens a block that is
+missing. The blocks are placed by the macro placer with a 10 um halo, which
+leaves channels for the nets between them, and the power grid is the
+platform's grid for a top with blocks (M5 and M6 stripes).
+
+The register-file Liberty views have one corner (section 2), so a tile has
+the same delays in the BC model of its block as in the WC model. A block
+output driven from a tile through logic alone therefore has its hold time
+checked at BC with a slow-corner tile delay. Tile outputs should be
+registered in flops before they leave a block (review row T5). The outputs
+that leave a block straight from a tile, found in the RTL and listed by
+``syn/pnr_timing.tcl`` for every hardened block, are given below.
+
+============== ========================== =====================================
+Block          Outputs                    Logic after the tile
+============== ========================== =====================================
+jl2_tag_array  ``core_rd_row[151:0]``,    None (one row of three tiles per
+               ``snp_rd_row[151:0]``      copy)
+jl2_data_ctrl  ``rd_data0[255:0]``,       Row select, bank-pair select and
+               ``rd_data1[255:0]``        write-forward select
+jl2_mshr       ``fill_rd_data[511:0]``    None (one row of six tiles per beat)
+jl2_req_pipe   none                       The replay-queue data is merged into
+                                          the P5 data register
+============== ========================== =====================================
+
+``jl2_req_pipe`` passes tile data of other blocks on in the same cycle:
+``core_rsp_data``, ``core_rsp2_data``, ``vb_data`` and ``snp_data`` are
+selected from ``dc_rd_data0`` and ``dc_rd_data1`` of ``jl2_data_ctrl``, and
+``dc_wr_data`` is ``mshr_fill_rd_data`` of ``jl2_mshr``. These paths run
+through three blocks from a tile in one cycle. The list was read from the
+RTL of commit d7e4256.
+
+7.4 Results
 -----------
 
-Three units have been laid out to the end: ``jl2_inv_queue``,
-``jl2_tag_array`` and ``jl2_fabric_if`` are routed with no router DRC
-violation and meet setup and hold at both corners. Their figures, printed
-by ``syn/report.py`` (the script behind ``make pnr-report``), are listed
-below. They ran on commit 35d1fae. The RTL of the first two has not changed
-since, and ``jl2_fabric_if`` has since moved its queue line match into
-``jl2_iq_match``.
-
-========================= ============= ============= =============
-Figure                    jl2_inv_queue jl2_tag_array jl2_fabric_if
-========================= ============= ============= =============
-Setup slack, WC           +802.1 ps     +1474.5 ps    +232.9 ps
-Hold slack, WC            +67.1 ps      +40.8 ps      +27.2 ps
-Setup slack, BC           +966.8 ps     +1577.8 ps    +695.4 ps
-Hold slack, BC            +50.9 ps      +8.9 ps       +32.0 ps
-Total negative slack      0 ps          0 ps          0 ps
-Core area                 1056.8 um2    8501.7 um2    2291.6 um2
-Utilization               44.9%         21.3%         48.5%
-Standard cells            3895          2331          9054
-Macros                    0             6             0
-Power, WC                 0.463 mW      12.500 mW     2.310 mW
-Power, BC                 0.731 mW      12.600 mW     3.680 mW
-Router DRC violations     0             0             0
-========================= ============= ============= =============
-
-The ``make pnr`` runs were stopped at the time limit while these three
-units were in the detailed router, on a machine at a load
-average near 30. The three were then taken on from their global route with
-the flow's own step targets (``do-5_2_route`` to ``do-6_report`` and
-``do-gds``) and one thread each, which is the same flow as ``make pnr`` with
-its steps named one by one.
-
-The other units did not finish. The stage each reached and the last figures
-the flow reported are listed below. The slack is the worst setup or hold
-slack of the flow's metrics after the step named, with propagated clocks
-from the clock tree onwards.
-
-============== ===================== ========= ======== ========== ========
-Unit           Last step done        Setup     Hold     Core area  Util.
-                                     slack ps  slack ps um2
-============== ===================== ========= ======== ========== ========
-jl2_req_pipe   pin placement         -78.8     -2.8     14,585.6   40.3%
-jl2_mshr       clock tree            -0.004    +43.5    7,019.3    42.9%
-jl2_snoop      synthesis             .         .        .          .
-jl2_victim_buf synthesis             .         .        .          .
-jl2_data_ctrl  pin placement         +646.6    +18.3    31,409.8   40.4%
-jl2_core_if    synthesis             .         .        .          .
-jl2_regs       synthesis             .         .        .          .
-============== ===================== ========= ======== ========== ========
-
-The figures of ``jl2_req_pipe`` and ``jl2_data_ctrl`` are from the
-floorplan, before placement and timing repair. ``jl2_req_pipe`` ended its
-global placement run (55 minutes) but not the step around it.
-``jl2_data_ctrl`` was stopped in global placement to give its processor time
-to the units in routing. ``jl2_mshr`` misses setup by 0.004 ps after the
-clock tree at an output (``ack_line[32]``), where the output delay given
-from the ideal clock costs the whole insertion delay. ``jl2_snoop``, ``jl2_victim_buf``,
-``jl2_core_if`` and ``jl2_regs`` were synthesized but their layout was not
-started.
-
-Every run used the RTL of commit 35d1fae.
+RESULTS_PLACEHOLDER

@@ -60,6 +60,9 @@ export BLOCKS = jl2_core_if jl2_req_pipe jl2_tag_array jl2_data_ctrl \
                 jl2_mshr jl2_victim_buf jl2_snoop jl2_inv_queue \
                 jl2_fabric_if jl2_regs
 
+# Written by make pnr from the RTL, with the units as black boxes
+export VERILOG_FILES = $(WORK_HOME)/jl2_top_shell.v
+
 JL2_BLOCK_DIR = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(1)/base
 JL2_BLOCK_LIB = $(call JL2_BLOCK_DIR,$(1))/$(1)_$(2).lib
 

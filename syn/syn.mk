@@ -128,11 +128,32 @@ pnr:
 pnr-report:
 	@python3 syn/report.py pnr $(foreach u,top $(PNR_UNITS),$(call pnr_args,$(filter-out top,$(u))))
 
-# A block runs the flow's own block target, as the top's flow would
+# A block runs the flow's own block target, as the top's flow would. That
+# target is made together with <block>_typ.lib, which is never written with
+# two corners, and the top's flow would harden the block again on every run
+# while it is missing. The name is linked to the WC model, which the top
+# reads in its place.
 $(addprefix pnr-block-,$(PNR_UNITS)): pnr-block-%: syn-tools
 	$(call pnr_run,$*,generate_abstract)
+	@ln -sf jl2_$*_WC.lib $(subst /reports/,/results/,$(call pnr_reports,$*))/jl2_$*_typ.lib
 
-pnr-top: $(addprefix pnr-block-,$(PNR_UNITS))
+# jl2_top is read by the flow as a netlist of its unit instances, written
+# from the RTL by syn/top_shell.tcl with the units as black boxes
+PNR_SHELL   := $(PNR_DIR)/jl2_top_shell.v
+PNR_SOURCES := $(shell grep -v -e '^+' -e '^\#' -e '^$$' $(RTL_F))
+
+$(PNR_SHELL): $(PNR_SOURCES) $(RTL_F) syn/top_shell.tcl | syn-tools
+	@mkdir -p $(PNR_DIR)
+	@JL2_SHELL_OUT=$(abspath $@) \
+	  JL2_SHELL_PARAMS="$(subst =, ,$(PARAMS_pnr))" \
+	  JL2_SHELL_UNITS="$(addprefix jl2_,$(PNR_UNITS))" \
+	  JL2_SHELL_MACROS="fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46" \
+	  JL2_SHELL_LIBS="$(foreach m,128x64 64x64 32x46,$(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_$(m).lib)" \
+	  JL2_SHELL_INCLUDE=rtl/include JL2_SHELL_FILES="$(PNR_SOURCES)" \
+	  yosys -q -l $(PNR_DIR)/jl2_top_shell.log -c syn/top_shell.tcl > /dev/null \
+	  || { tail -20 $(PNR_DIR)/jl2_top_shell.log; echo "pnr jl2_top: netlist of the units failed"; exit 1; }
+
+pnr-top: $(addprefix pnr-block-,$(PNR_UNITS)) $(PNR_SHELL)
 	$(call pnr_run,)
 
 # ============================================================================
