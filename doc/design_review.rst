@@ -118,13 +118,13 @@ reviewed in the same way. The findings are listed below.
 ==== ============================================ ======== ======================================== ==========================
 ID   Failing case                                 Severity Fix                                      Test or run
 ==== ============================================ ======== ======================================== ==========================
-T5   The register-file Liberty has one corner, so serious  Open. Tile outputs are to be registered  ``make pnr`` (tile outputs
-     a block output driven from a tile has the             in flops before they leave a block.      of each block,
-     slow-corner tile delay in the block's BC              Registering ``rd_data0`` and             ``jl2_tag_array`` run),
-     model, and hold between blocks is checked             ``rd_data1`` adds a cycle to the load    implementation section
-     at BC with it. ``jl2_tag_array`` drives               hit, which is at its 5-cycle limit,      7.3
-     ``core_rd_row`` and ``snp_rd_row`` straight           so that change needs a review of its
-     from its tiles, ``jl2_mshr``                          own
+T5   The register-file Liberty has one corner, so serious  Open. Tile outputs are to be registered  Read from the RTL of
+     a block output driven from a tile has the             in flops before they leave a block.      d7e4256 (implementation
+     slow-corner tile delay in the block's BC              Registering ``rd_data0`` and             section 7.3). ``make pnr``
+     model, and hold between blocks is checked             ``rd_data1`` adds a cycle to the load    lists them for every
+     at BC with it. ``jl2_tag_array`` drives               hit, which is at its 5-cycle limit,      hardened block, and has
+     ``core_rd_row`` and ``snp_rd_row`` straight           so that change needs a review of its     not yet finished one with
+     from its tiles, ``jl2_mshr``                          own                                      tiles
      ``fill_rd_data`` and ``jl2_data_ctrl``
      ``rd_data0`` and ``rd_data1`` through
      selects only

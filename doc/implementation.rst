@@ -305,16 +305,32 @@ at 40%.
 7.3 Top
 -------
 
+The flow's slang frontend keeps the parameters of a black-box instance,
+and a block's Liberty cell has none, so the flow cannot read ``jl2_top``
+from the RTL with its units as blocks. ``make pnr`` therefore first writes
+``jl2_top`` as a netlist of its unit instances and the nets between them
+(``syn/top_shell.tcl``, Yosys with the units as black boxes and their
+parameters removed), and the flow reads that netlist as the top.
+
 With two corners set, the flow writes each block's timing models as
 ``<block>_WC.lib`` and ``<block>_BC.lib``, but its ``BLOCKS`` mode adds only
 ``<block>_typ.lib`` to the libraries, which is never written.
 ``syn/config.mk`` therefore replaces the additional libraries of the top by
 the WC models, which synthesis reads to keep the blocks as black boxes, and
 puts each block's WC model into ``WC_LIB_FILES`` and its BC model into
-``BC_LIB_FILES``. Setup between blocks is timed at WC on the WC models and
+``BC_LIB_FILES``. The models that the flow writes with both corners loaded
+cannot be used for BC: in the BC model of ``jl2_regs`` the clock to ``irq``
+arc was 226 ps, nearly the 228 ps of the WC model, where the routed block
+times the same path at 112 ps at BC and a model written with BC alone loaded
+gives 109 ps. After the flow's abstract, ``make pnr`` therefore writes each
+block's two models again, each from an OpenROAD session with only its own
+corner loaded (``syn/block_model.tcl``), and ``syn/report.py`` fails a block
+whose models were not written so. Setup between blocks is timed at WC on the WC models and
 hold at BC on the BC models. Each model depends on its block's LEF, which the
 flow's block rule makes, so the top's own flow hardens a block that is
-missing. The blocks are placed by the macro placer with a 10 um halo, which
+missing. That rule makes the LEF together with ``<block>_typ.lib`` and runs
+again while the latter is missing, so after each block run the name is
+linked to the WC model. The blocks are placed by the macro placer with a 10 um halo, which
 leaves channels for the nets between them, and the power grid is the
 platform's grid for a top with blocks (M5 and M6 stripes).
 
@@ -348,4 +364,57 @@ RTL of commit d7e4256.
 7.4 Results
 -----------
 
-RESULTS_PLACEHOLDER
+The blocks whose RTL was not being changed were hardened by
+``make pnr-block-<unit>`` with ``FLOW_CORES=3``, four or five at a time, on
+the RTL of commit d7e4256, on a machine shared with other work whose load
+average stayed between 20 and 70 on eight cores. ``jl2_mshr``,
+``jl2_req_pipe``, ``jl2_victim_buf``, ``jl2_snoop`` and ``jl2_core_if`` were
+not run, because their RTL was being restructured, and the top was not run,
+because it needs every block. No figure of the top and no path between
+blocks has been measured.
+
+The figures of the finished blocks, printed by ``make pnr-report``, are
+listed below.
+
+========================= =============
+Figure                    jl2_regs
+========================= =============
+Setup slack, WC           +556.4 ps
+Hold slack, WC            +84.7 ps
+Setup slack, BC           +870.9 ps
+Hold slack, BC            +45.6 ps
+Total negative slack      0 ps
+Core area                 207.1 um2
+Utilization               49.6%
+Standard cells            961
+Macros                    0
+Power, WC                 0.072 mW
+Power, BC                 0.114 mW
+Router DRC violations     0
+Tile outputs              none
+========================= =============
+
+The other blocks reached the steps below when the runs were stopped.
+
+============== =============================== ==================================
+Block          Last step done                  State
+============== =============================== ==================================
+STATE_ROWS
+============== =============================== ==================================
+
+7.5 Run time and memory
+-----------------------
+
+``make pnr`` records the wall-clock time and peak memory of each block run
+(``/usr/bin/time``), and ``syn/report.py`` adds the CPU time and peak memory
+that the flow logs for every step. The wall-clock times measured here are
+no guide to another machine, because the runs got a small share of the
+processors. The expected time on a machine with two free cores is derived
+from the CPU time of each step instead. A step that kept more than one core
+busy here is counted at half its CPU time, and every other step at its full
+CPU time. Most steps were starved here and used less than one core, so the
+estimate is close to the total CPU time and is an upper bound.
+
+The measured and expected figures are listed below.
+
+TIME_TABLE

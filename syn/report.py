@@ -338,6 +338,15 @@ def block_models(name, reports):
                if not (results / f"{name}_{corner}.lib").is_file()]
     if not (results / f"{name}.lef").is_file():
         missing.append(f"{name}.lef")
+    # The flow's own models, written with both corners loaded, are replaced
+    logs = Path(str(reports).replace("/reports/", "/logs/"))
+    abstract_log = logs / "generate_abstract.log"
+    for corner in ("WC", "BC"):
+        model = results / f"{name}_{corner}.lib"
+        session = logs / f"jl2_model_{corner}.log"
+        if not session.is_file() or not model.is_file() or not abstract_log.is_file() \
+                or model.stat().st_mtime < abstract_log.stat().st_mtime:
+            missing.append(f"{corner} model written at {corner} alone ({session.name})")
     return missing
 
 

@@ -128,13 +128,19 @@ pnr:
 pnr-report:
 	@python3 syn/report.py pnr $(foreach u,top $(PNR_UNITS),$(call pnr_args,$(filter-out top,$(u))))
 
-# A block runs the flow's own block target, as the top's flow would. That
-# target is made together with <block>_typ.lib, which is never written with
-# two corners, and the top's flow would harden the block again on every run
+# A block runs the flow's own block target, as the top's flow would, and
+# then writes its timing models again one corner at a time. The target
+# is made together with <block>_typ.lib, which is never written with two
+# corners, and the top's flow would harden the block again on every run
 # while it is missing. The name is linked to the WC model, which the top
 # reads in its place.
 $(addprefix pnr-block-,$(PNR_UNITS)): pnr-block-%: syn-tools
 	$(call pnr_run,$*,generate_abstract)
+	@for corner in WC BC; do \
+	  $(call pnr_flow,$*) CORNERS=$$corner RUN_SCRIPT=$(abspath syn/block_model.tcl) \
+	    RUN_LOG_NAME_STEM=jl2_model_$$corner run > $(PNR_DIR)/jl2_$*.model_$$corner.log 2>&1 \
+	    || { tail -20 $(PNR_DIR)/jl2_$*.model_$$corner.log; echo "pnr jl2_$*: $$corner model failed"; exit 1; }; \
+	done
 	@ln -sf jl2_$*_WC.lib $(subst /reports/,/results/,$(call pnr_reports,$*))/jl2_$*_typ.lib
 
 # jl2_top is read by the flow as a netlist of its unit instances, written
