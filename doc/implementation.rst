@@ -399,7 +399,17 @@ The other blocks reached the steps below when the runs were stopped.
 ============== =============================== ==================================
 Block          Last step done                  State
 ============== =============================== ==================================
-STATE_ROWS
+jl2_fabric_if  Global route                    Stopped in detailed route
+jl2_inv_queue  Global route                    Stopped in detailed route
+jl2_tag_array  Clock tree                      Stopped in global route
+jl2_data_ctrl  Floorplan                       Stopped in macro placement after
+                                               about 100 minutes
+jl2_mshr       .                               Not started, RTL being changed
+jl2_req_pipe   .                               Not started, RTL being changed
+jl2_victim_buf .                               Not started, RTL being changed
+jl2_snoop      .                               Not started, RTL being changed
+jl2_core_if    .                               Not started, RTL being changed
+jl2_top        .                               Not started, needs every block
 ============== =============================== ==================================
 
 7.5 Run time and memory
@@ -417,4 +427,24 @@ estimate is close to the total CPU time and is an upper bound.
 
 The measured and expected figures are listed below.
 
-TIME_TABLE
+============== ========== ========== ================ ====================
+Block          Wall clock CPU, steps Largest step     Two cores, expected
+                          ended      memory
+============== ========== ========== ================ ====================
+jl2_regs       66.4 min   9.9 min    1.4 GB           10 min
+jl2_fabric_if  106 min    16.6 min   0.6 GB           over 17 min
+jl2_inv_queue  106 min    8.8 min    0.4 GB           over 9 min
+jl2_tag_array  106 min    11.2 min   0.4 GB           over 11 min
+jl2_data_ctrl  105 min    4.3 min    0.6 GB           over 4 min
+============== ========== ========== ================ ====================
+
+The wall-clock time of a stopped block runs to the moment it was stopped,
+and its CPU time and memory cover only the steps that ended. The peak memory
+of the whole ``jl2_regs`` run was 1.4 GB (``/usr/bin/time``). The expected times of
+the stopped blocks are lower bounds.
+
+Before the blocks were finished, the top flow was checked on a test top
+holding ``jl2_regs`` alone, through synthesis and floorplan. The block
+instance was mapped to the block's Liberty cell, each corner read its own
+model, and the port delays of the top were given from the clock pin of the
+block.
