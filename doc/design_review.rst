@@ -110,12 +110,7 @@ L2   A 64-byte load miss waiting to install was   serious  An install that waits
 ==== ============================================ ======== ======================================== ==========================
 
 2 Storage and layout change
-===========================
-
-The move of the line and beat buffers into one-read, one-write register-file
-tiles, and the layout of the 32 KiB build as hardened blocks, got the same
-review. Its findings are listed below.
-
+====================
 ==== ============================================ ======== ======================================== ==========================
 ID   Failing case                                 Severity Fix                                      Test or run
 ==== ============================================ ======== ======================================== ==========================
@@ -139,4 +134,14 @@ T4   Two writers of the snoop data slots in one   serious  One tile per writer, 
      copy from the snoop lookup). A one-write
      tile keeps one, and the other entry later
      sends random dirty data
+T5   The register-file Liberty has one corner, so serious  Open. Tile outputs are to be registered  Read from the RTL of
+     a block output driven from a tile has the             in flops before they leave a block.      d7e4256 (implementation
+     slow-corner tile delay in the block's BC              Registering ``rd_data0`` and             section 7.3). ``make pnr``
+     model, and hold between blocks is checked             ``rd_data1`` adds a cycle to the load    lists them for every
+     at BC with it. ``jl2_tag_array`` drives               hit, which is at its 5-cycle limit,      hardened block, and has
+     ``core_rd_row`` and ``snp_rd_row`` straight           so that change needs a review of its     not yet finished one with
+     from its tiles, ``jl2_mshr``                          own                                      tiles
+     ``fill_rd_data`` and ``jl2_data_ctrl``
+     ``rd_data0`` and ``rd_data1`` through
+     selects only
 ==== ============================================ ======== ======================================== ==========================
