@@ -1807,6 +1807,10 @@ error in cycle 41130). ``dv/mutants/run.sh`` runs seed 1 only, so the row
 stays a survivor until a directed test of a reissue that meets a parking
 op of its line is written.
 
+Rows 1, 12, 13, 19, 20, 30 and 34, whose lines lie in or beside the changed
+logic, were run again on the new RTL by ``dv/mutants/run.sh`` and were
+killed, as recorded.
+
 Rows 29 and 31 target the invalidation queue and were run on build two,
 seed 1, against tests that need an entry to stay queued, each on a copy
 with the row applied, by hand on the RTL of commit 23b172d and by
