@@ -191,10 +191,19 @@ whose halfword      requires ``store_strobe[b ^ 1]``      0x00, from a store of 
 neighbour it does                                         639, where the next store of cache 3
 not write                                                 (accepted 644, responded 649, line in M
                                                           at acceptance) must be seen
+A store merges into ``jl2_req_decide.v``: ``writable``    Cycle 1044: cache 0 AMO of 0x28020
+an O or S line      also takes ``state_shared``, so a     (accepted 971) returned byte 0x28028 as
+without an Upgrade  store, AMO or SC to an O or S line    0x4e, the seed value, where the store of
+                    merges in place                       cache 1 (accepted 936, responded 941,
+                                                          line in S at acceptance) must be seen
 =================== ===================================== ==========================================
 
-The ownership check also reported the applied line in S beside an E or M
-copy in another cache, before the load.
+With the first fault the ownership check also reported the applied line in
+S beside an E or M copy in another cache, before the load. The second fault
+drops bytes of partial stores in every state, and its first error came from
+a store to an M line. In all three runs the scoreboard stopped the test at
+the first error. Run on to the end with ``+verilator+error+limit+100000``,
+the second copy ended with 1,662 model errors.
 
 ===============
 
