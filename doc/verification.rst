@@ -863,6 +863,29 @@ allowed and the stale windows opened, all counted by the reference model
 (section 4). Without ``+IQ_LOAD`` it fails when no load was checked or no
 partial store found its line in S, O or M.
 
+The runs below were made with the reference model of this section on the
+RTL of commit d7e4256, by ``dv/tb/run_tests.sh`` and the builds of
+``make test``. Partial stores are summed over the runs of a row, by the
+state that the store found.
+
+======= ======================== ==== ============= ============================= ============ ======
+Build   Test (seeds)             Runs Loads checked Partial stores, shared lines  Stale reads  Result
+                                                    (I / S / E / O / M)           allowed
+======= ======================== ==== ============= ============================= ============ ======
+four    rand_4c (1 to 4,         9    1,675 to      3,001 / 292 / 108 / 193 / 603 0            pass
+        301 to 305)                   1,813
+four    rand_4c +IQ_LOAD (1,     3    35,199 to     none                          17 to 22     pass
+        301, 302)                     37,144
+two     rand_2c (1, 301, 302)    3    842 to 888    325 / 57 / 33 / 38 / 211      0            pass
+two     rand_2c +IQ_LOAD (1)     1    17,788        none                          31           pass
+======= ======================== ==== ============= ============================= ============ ======
+
+The other lines of the lists on build four (review_wb_refill,
+review_inv_notice and review_lr_sc_progress on seed 4, maint_rand on seed
+2) passed as well. The lines of build two other than rand_2c, and every line
+of small, tiny and sets64, were not run with this model, because their
+builds did not finish in the time available on a loaded machine.
+
 The tests of CLEAN and INVAL, of the error capture, of the LR hold, of the
 aged install, of register access right after reset and of the RAM tiles
 (``dv/tests/tests_maint.svh``) are listed below with the builds and seeds of
