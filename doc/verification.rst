@@ -876,14 +876,14 @@ four    rand_4c (1 to 4,         9    1,675 to      3,001 / 292 / 108 / 193 / 60
         301 to 305)                   1,813
 four    rand_4c +IQ_LOAD (1,     3    35,199 to     none                          17 to 22     pass
         301, 302)                     37,144
-two     rand_2c (1, 301, 302)    3    842 to 888    325 / 57 / 33 / 38 / 211      0            pass
+two     rand_2c (1, 301 to 305)  6    832 to 888    660 / 128 / 67 / 82 / 425     0            pass
 two     rand_2c +IQ_LOAD (1)     1    17,788        none                          31           pass
 ======= ======================== ==== ============= ============================= ============ ======
 
 The other lines of the lists on build four (review_wb_refill,
 review_inv_notice and review_lr_sc_progress on seed 4, maint_rand on seed
-2) passed as well. The lines of build two other than rand_2c, and every line
-of small, tiny and sets64, were not run with this model, because their
+2) passed as well, and so did the 47 runs of the other lines on build two.
+No line of small, tiny and sets64 was run with this model, because their
 builds did not finish in the time available on a loaded machine.
 
 The tests of CLEAN and INVAL, of the error capture, of the LR hold, of the
