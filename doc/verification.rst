@@ -878,13 +878,19 @@ four    rand_4c +IQ_LOAD (1,     3    35,199 to     none                        
         301, 302)                     37,144
 two     rand_2c (1, 301 to 305)  6    832 to 888    660 / 128 / 67 / 82 / 425     0            pass
 two     rand_2c +IQ_LOAD (1)     1    17,788        none                          31           pass
+tiny    rand_2c (1, 2,           5    839 to 888    724 / 61 / 55 / 26 / 247      0            pass
+        301 to 303)
+tiny    rand_2c +IQ_LOAD (1)     1    10,137        none                          3            known
+                                                                                               failure
 ======= ======================== ==== ============= ============================= ============ ======
 
 The other lines of the lists on build four (review_wb_refill,
 review_inv_notice and review_lr_sc_progress on seed 4, maint_rand on seed
-2) passed as well, and so did the 47 runs of the other lines on build two.
-No line of small, tiny and sets64 was run with this model, because their
-builds did not finish in the time available on a loaded machine.
+2) passed as well, and so did the 47 runs of the other lines on build two
+and the 8 runs of the other lines on tiny. The tiny run with ``+IQ_LOAD``
+fails only its listed queue-fill target (peak 2 of 3), with no model error.
+No line of small and sets64 was run with this model, because their builds
+did not finish in the time available on a loaded machine.
 
 The tests of CLEAN and INVAL, of the error capture, of the LR hold, of the
 aged install, of register access right after reset and of the RAM tiles
