@@ -198,10 +198,19 @@ whose halfword      requires ``store_strobe[b ^ 1]``      0x00, from a store of 
 neighbour it does                                         639, where the next store of cache 3
 not write                                                 (accepted 644, responded 649, line in M
                                                           at acceptance) must be seen
+A store merges into ``jl2_req_decide.v``: ``writable``    Cycle 1044: cache 0 AMO of 0x28020
+an O or S line      also takes ``state_shared``, so a     (accepted 971) returned byte 0x28028 as
+without an Upgrade  store, AMO or SC to an O or S line    0x4e, the seed value, where the store of
+                    merges in place                       cache 1 (accepted 936, responded 941,
+                                                          line in S at acceptance) must be seen
 =================== ===================================== ==========================================
 
-The ownership check also reported the applied line in S beside an E or M
-copy in another cache, before the load.
+With the first fault the ownership check also reported the applied line in
+S beside an E or M copy in another cache, before the load. The second fault
+drops bytes of partial stores in every state, and its first error came from
+a store to an M line. In all three runs the scoreboard stopped the test at
+the first error. Run on to the end with ``+verilator+error+limit+100000``,
+the second copy ended with 1,662 model errors.
 
 ===============
 
@@ -1027,6 +1036,35 @@ the state of the line in the writer's tags at acceptance, the stale reads
 allowed and the stale windows opened, all counted by the reference model
 (section 4). Without ``+IQ_LOAD`` it fails when no load was checked or no
 partial store found its line in S, O or M.
+
+The runs below were made with the reference model of this section on the
+RTL of commit d7e4256, by ``dv/tb/run_tests.sh`` and the builds of
+``make test``. Partial stores are summed over the runs of a row, by the
+state that the store found.
+
+======= ======================== ==== ============= ============================= ============ ======
+Build   Test (seeds)             Runs Loads checked Partial stores, shared lines  Stale reads  Result
+                                                    (I / S / E / O / M)           allowed
+======= ======================== ==== ============= ============================= ============ ======
+four    rand_4c (1 to 4,         9    1,675 to      3,001 / 292 / 108 / 193 / 603 0            pass
+        301 to 305)                   1,813
+four    rand_4c +IQ_LOAD (1,     3    35,199 to     none                          17 to 22     pass
+        301, 302)                     37,144
+two     rand_2c (1, 301 to 305)  6    832 to 888    660 / 128 / 67 / 82 / 425     0            pass
+two     rand_2c +IQ_LOAD (1)     1    17,788        none                          31           pass
+tiny    rand_2c (1, 2,           5    839 to 888    724 / 61 / 55 / 26 / 247      0            pass
+        301 to 303)
+tiny    rand_2c +IQ_LOAD (1)     1    10,137        none                          3            known
+                                                                                               failure
+======= ======================== ==== ============= ============================= ============ ======
+
+The other lines of the lists on build four (review_wb_refill,
+review_inv_notice and review_lr_sc_progress on seed 4, maint_rand on seed
+2) passed as well, and so did the 47 runs of the other lines on build two
+and the 8 runs of the other lines on tiny. The tiny run with ``+IQ_LOAD``
+fails only its listed queue-fill target (peak 2 of 3), with no model error.
+No line of small and sets64 was run with this model, because their builds
+did not finish in the time available on a loaded machine.
 
 The tests of CLEAN and INVAL, of the error capture, of the LR hold, of the
 aged install, of register access right after reset and of the RAM tiles
