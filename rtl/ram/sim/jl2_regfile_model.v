@@ -19,33 +19,38 @@ module jl2_regfile_model #(
     input  [WIDTH-1:0] wmask_in
 );
 
-  wire [WIDTH-1:0] row_data  [0:DEPTH-1];
-  reg  [WIDTH-1:0] rdata_reg;
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+  reg [WIDTH-1:0] rdata_reg;
 
-  // Rows are separate registers rather than one array, because Verilator
-  // gives every element of an array the same random start value. Each row
-  // then starts from its own value under +verilator+rand+reset+2, and from X
-  // in Icarus, so a read of an unwritten row shows in the data.
-  genvar row;
-  generate
-    for (row = 0; row < DEPTH; row = row + 1) begin : g_row
-      reg [WIDTH-1:0] row_reg;
+  // Power-up contents, one random value per row. Verilator would give every
+  // row of the array the same start value, so a read of an unwritten row
+  // could pass unnoticed.
+`ifndef FORMAL
+  integer init_row;
+  integer init_bit;
+  reg [31:0] init_draw;
 
-      // Bit-masked write
-      always @(posedge wclk) begin
-        if (wen_in && (waddr_in == row[AW-1:0])) begin
-          row_reg <= (row_reg & ~wmask_in) | (wdata_in & wmask_in);
-        end
+  initial begin
+    for (init_row = 0; init_row < DEPTH; init_row = init_row + 1) begin
+      for (init_bit = 0; init_bit < WIDTH; init_bit = init_bit + 1) begin
+        init_draw = $random;
+        mem[init_row][init_bit] = ^init_draw;
       end
-
-      assign row_data[row] = row_reg;
     end
-  endgenerate
+  end
+`endif
+
+  // Bit-masked write
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
 
   // Read, old data on a same-cycle write
   always @(posedge rclk) begin
     if (ren_in) begin
-      rdata_reg <= row_data[raddr_in];
+      rdata_reg <= mem[raddr_in];
     end
   end
 
