@@ -447,7 +447,20 @@ task automatic test_snoop_bound();
       while (!stop) begin
         int t;
         core_result_t r;
-        if (open_q.size() >= MSHRS + 8) wait_ticket(open_q.pop_front(), r);
+        // In a storm the oldest load can park behind a held grant, so the
+        // stream goes on as soon as any of its loads is answered.
+        if (storm && open_q.size() >= MSHRS + 8) begin
+          int done_at;
+          done_at = -1;
+          while (done_at < 0) begin
+            foreach (open_q[j]) if (done_at < 0 && result_ready(open_q[j])) done_at = j;
+            if (done_at < 0) wait_cycles(1);
+          end
+          wait_ticket(open_q[done_at], r);
+          open_q.delete(done_at);
+        end else if (open_q.size() >= MSHRS + 8) begin
+          wait_ticket(open_q.pop_front(), r);
+        end
         nb_load(0, addr_of(line_at(20 + i / 64, 2 * (i % 64))), 1, t);
         open_q.push_back(t);
         i++;
