@@ -394,14 +394,20 @@ Router DRC violations     0
 Tile outputs              none
 ========================= =============
 
-The other blocks reached the steps below when the runs were stopped.
+The other blocks reached the steps below when the runs were stopped. After
+the restructured units had landed, ``jl2_tag_array`` was taken on from its
+clock tree alone (``make pnr-block-tag_array``, ``FLOW_CORES=1``) and its
+global route failed with congestion. The earlier unit-by-unit layout routed
+it on every layer, where the blocks are now held to M5 and below.
 
 ============== =============================== ==================================
 Block          Last step done                  State
 ============== =============================== ==================================
 jl2_fabric_if  Global route                    Stopped in detailed route
 jl2_inv_queue  Global route                    Stopped in detailed route
-jl2_tag_array  Clock tree                      Stopped in global route
+jl2_tag_array  Clock tree                      Global route failed with
+                                               congestion (659 overflows on
+                                               M2 to M5), rerun alone
 jl2_data_ctrl  Floorplan                       Stopped in macro placement after
                                                about 100 minutes
 jl2_mshr       .                               Not started, RTL being changed

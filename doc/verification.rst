@@ -689,39 +689,36 @@ handoff does not follow within 4,096 cycles in which both outbound links
 hold a credit, or when the line is held dirty again before it. A line that
 moves from the tags to a victim entry may be absent for up to two cycles.
 
-Each of the four checks was seen to fail on a broken copy of the RTL. The
-tree was copied to ``/tmp``, one line was changed there, build ``two`` was
-made with ``make BUILD_JOBS=2 build/tb/two/Vjl2_tb_top`` and one test was
-run with ``build/tb/two/Vjl2_tb_top +TEST=<test> +SEED=1 +verilator+seed+1
-+verilator+rand+reset+2``. The copies and their results are listed below.
+The checks were run on broken copies of the RTL of this release. The tree
+was copied to ``/tmp``, one line was changed there, build ``two`` was made
+with ``make BUILD_JOBS=1 build/tb/two/Vjl2_tb_top`` and one test was run
+with ``build/tb/two/Vjl2_tb_top +TEST=<test> +SEED=1 +verilator+seed+1
++verilator+rand+reset+2 +verilator+error+limit+1000``. The error limit lets
+the run go on past the first failing checker, so the check named below is
+seen to fire even where another checker fires first. The copies and their
+results are listed below.
 
-================ ================================================ ===================== ==============
-Check            Line changed                                     Test                  Result
-================ ================================================ ===================== ==============
-a_single_owner   ``jl2_req_decide.v`` 732, a SnpShared keeps the  ``rand_2c``           Not run
-                 state of an E or S hit (``hit_state`` for
-                 ```JL2_ST_S``)
-a_dirty_once     ``jl2_victim_buf.v`` 209, a SnpInv leaves a      ``rand_2c``           Not run
-                 victim entry in its state (``state_reg[i]`` for
-                 ```JL2_ST_I``)
-queued silence   ``jl2_mshr.v`` 500, the MSHR request ignores the ``fence_snoop``        Not run
-(jl2_sys_iq_chk) invalidation queue (``req_queued`` tied low)
-a_retire_bound   ``jl2_mshr_entry.v`` 466, CompAck waits for an   ``rand_2c``           Not run
-                 LR release (``ack_pend`` needs ``lr_done_reg``)
-================ ================================================ ===================== ==============
+================ ================================================ ============= ====================================
+Check            Line changed                                     Test          Result
+================ ================================================ ============= ====================================
+a_single_owner   ``jl2_req_decide.v`` 717, a SnpShared keeps the  ``rand_2c``   Fails at cycle 991, 526 times in
+                 state of an E or S hit (``hit_state`` for                      the run. ``jl2_top_chk`` fires
+                 ```JL2_ST_S``)                                                 first, at cycle 966
+a_dirty_once     ``jl2_victim_buf.v`` 208, a SnpInv leaves a      ``rand_2c``   Fails 7 times ("handed off
+                 victim entry in its state (``state_reg[i]`` for                twice"), first at cycle 685.
+                 ```JL2_ST_I``)                                                 ``a_single_owner`` fires first
+queued silence   ``jl2_mshr.v`` 515, the MSHR request ignores the ``rand_2c``   Fails at cycle 2,574 (a request for
+(jl2_sys_iq_chk) invalidation queue (``req_queued`` tied low)     ``+IQ_LOAD``  a queued line), with
+                                                                                ``a_req_not_queued`` of
+                                                                                ``jl2_fabric_if_chk`` in the same
+                                                                                cycle. ``fence_snoop`` passed
+a_retire_bound   ``jl2_mshr_entry.v`` 464, CompAck waits for an   ``rand_2c``   Fails at cycle 848 (MSHR 3 still
+                 LR release (``ack_pend`` needs ``lr_done_reg``)                granted 259 cycles after its data)
+================ ================================================ ============= ====================================
 
-None of the four broken copies was seen to fail in Verilator, so this
-demonstration is missing. The copies were made and the builds of all four
-were started, but at a load average of about 60 on the host each copy
-needed a full build (Verilator orders the model differently after a
-one-line change, so no compiled file came from the cache), and the two
-builds that ran longest had compiled about 30 of 91 files after an hour
-when they were stopped. The unbroken build ``two`` with ``jl2_dirty_chk``
-and the new ``a_single_owner`` ran the 49 runs of build ``two`` in the
-lists of ``make test`` (``dv/tb/run_tests.sh`` with TEST_JOBS=2): 47 passed,
-and ``fence_mp`` and ``fence_mp_nofence`` (seed 1) ran into the 600 s limit
-of the runner at that load and passed when run again alone with a limit of
-1,500 s (460 s and 420 s).
+The four copies were made before the last change of the register-file
+simulation model, so they keep each row in a register of its own. That
+model holds the same contents and simulates more slowly.
 
 7 Checkers
 ==========
