@@ -61,43 +61,48 @@ are in `doc/design_review.rst`, the verification plan and its results in
 ## Make targets
 
 The targets below are run from the repository root. CI runs `.ci/run`, which
-installs what is missing and then runs `make lint`, `make test`, `make elab`
-and `make mutants`. The test command is `make test`, which prints one closing
-line "N passed, N failed".
+installs what is missing and then runs `make lint`, `make test` and
+`make elab`. The test command is `make test`, which prints one closing line
+"N passed, N failed". `make mutants` runs outside CI, because on a 2-core
+machine it alone would take longer than the whole CI budget; its table is
+brought up to date at each release.
 
 | Target | What it does | Where it runs |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on five builds (default, small, large, layout, formal) | CI |
 | `make test` | Builds nine testbench configurations with Verilator and runs every listed test on fixed seeds, with assertions on | CI |
 | `make elab` | Yosys reads the design and fails on latches, logic loops, undriven or multiply driven nets | CI |
-| `make mutants` | Applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy and runs its test, failing when a row differs from its recorded result | CI |
+| `make mutants` | Applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy and runs its test, failing when a row differs from its recorded result | outside CI |
 | `make regress` | Long random seeds of every `dv/tests/*_long.list` | outside CI |
-| `make model` | Murphi protocol and pipeline models with rumur | outside CI |
+| `make model` | Murphi protocol and pipeline models with rumur (`make model-full`: the three-cache protocol run with every feature on) | outside CI |
 | `make formal` | SymbiYosys proofs of the four properties on two caches of two sets, two ways and two MSHRs | outside CI |
 | `make eqy` | eqy equivalence proofs of the mutant rows listed in `dv/formal/eqy/rows.list`, after a planted control that must be found different | outside CI |
 | `make miter` | Reset-convergence proofs of mutant rows on `jl2_top` of the formal build (`dv/formal/miter/rows.list`) | outside CI |
-| `make formal-book` | k-induction and PDR proof of the MSHR book invariant that makes mutant row 23 unobservable | outside CI |
+| `make formal-book` | k-induction and PDR proof of the MSHR book invariant of `jl2_req_book` | outside CI |
 | `make coverage` | Line, branch and functional coverage over the `make test` lists | outside CI |
-| `make synth` | OpenROAD flow synthesis and OpenSTA timing at the slow corner, default and layout builds (`make synth-paths` groups the worst paths by unit) | outside CI |
-| `make pnr` | Placement and routing of the 32 KiB, 4-way build unit by unit (see below); `make pnr-report` prints the step each unit reached | outside CI |
+| `make synth` | OpenROAD flow synthesis and OpenSTA timing at the slow corner, default and layout builds (`make synth-paths` groups the worst paths by unit, `make synth-unit-<unit>` synthesizes one unit of the layout build alone) | outside CI |
+| `make pnr` | Hierarchical placement and routing of the 32 KiB, 4-way build: every unit hardened as a block, then `jl2_top` with the blocks as macros (see below); `make pnr-report` prints the figures of the top and every block | outside CI |
 | `make gls` | Reset and read tests of the synthesized layout netlist from unknown state in Icarus | outside CI |
 
-`make pnr` lays out the 32 KiB, 4-way build (CAPACITY=32768, WAYS=4) with
-the register-file macros, from the same flow configuration (`syn/config.mk`)
-and SDC (`syn/jl2_top.sdc`) as `make synth`. That build synthesizes to about
-185,000 cells, past what the flow lays out whole on one machine, so each of
-the ten units instanced by `jl2_top` is laid out as its own top, with its
-RAM macros inside it. `jl2_mshr` and `jl2_req_pipe` run with MSHRS=4 and
-`jl2_snoop` with SNOOP_DEPTH=2, the smallest tested sizes, to stay near
-40,000 cells. `doc/implementation.rst` section 7 gives the partition.
+`make pnr` lays out the 32 KiB, 4-way build (CAPACITY=32768, WAYS=4, every
+other parameter at its default) with the register-file macros, from the same
+flow configuration (`syn/config.mk`) and SDC (`syn/jl2_top.sdc`) as
+`make synth`. It uses the flow's hierarchical mode: each of the ten units
+instanced by `jl2_top` is hardened as a block with its RAM macros inside it
+(`syn/jl2_<unit>/config.mk`), written as an abstract with one timing model
+per corner, and `jl2_top` is then placed and routed with the blocks as
+macros, so paths between blocks are timed whole. `doc/implementation.rst`
+section 7 describes the flow.
 
 ## Measured results
 
-This is release 1.0. Every target below is the requirement's figure. The
+This is release 1.1. Every target below is the requirement's figure. The
 misses are listed under known issues.
 
-The performance figures below were measured by `make test`, by the test
-named in each row.
+The performance figures below were measured by the tests of `make test`
+named in each row. The figures on one were measured on this release's tree,
+those on small and large on the branches of this release's unit changes
+before they were merged.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
@@ -105,112 +110,140 @@ named in each row.
 | Sequential 64-byte read misses, 80-cycle home | at least 11 bytes per cycle | 11.25 bytes per cycle | `miss_bw` |
 | Hit rate (loads, full stores, 8-byte stores, stores to E) | one access per cycle | 1.000 per cycle each | `hit_rate` |
 | Snoop answered after acceptance, all MSHRs busy | at most 20 cycles | 9 (16 MSHRs), 8 (4), 9 (32) | `snoop_bound` on one, small, large |
+| The same, fills returned back to back under a snoop burst | at most 20 cycles | 9 (16 MSHRs), 9 (32) | `snoop_bound +FILL_STORM` on one, large |
+
+The line and beat buffers of the victim buffer, the snoop engine and the
+core response queue are register-file tiles in this release, and
+`jl2_mshr` and `jl2_req_pipe` were cut down. Each unit of the layout build
+(CAPACITY=32768, WAYS=4, every other parameter at its default) was
+synthesized alone by `make synth-unit-<unit>`, with the figures below.
+
+| Unit | Cells before | Cells after | Flops after | Macros after |
+|---|---|---|---|---|
+| `jl2_req_pipe` | 44,276 | 37,262 | 4,552 | 7 |
+| `jl2_mshr` | 25,398 | 20,357 | 2,192 | 12 |
+| `jl2_snoop` | 40,212 | 11,198 | 1,299 | 24 |
+| `jl2_victim_buf` | 32,655 | 11,169 | 1,563 | 12 |
+| `jl2_core_if` | 17,074 | 9,586 | 1,325 | 12 |
+| `jl2_data_ctrl` | 30,400 | unchanged | | 32 |
+
+The "before" counts of `jl2_req_pipe`, `jl2_mshr` and `jl2_victim_buf` were
+measured on the RTL before the change (commit d7e4256), the others are the
+figures of the previous release. The 68,423 cells of `jl2_mshr` given
+earlier were measured while its fill buffer was still in flops.
 
 The timing figures were measured by `make synth` at the slow corner (WC)
-against 2,778 ps, before placement. The default build ran on the RTL of
-commit fbc8660. The layout build was run again with `make synth-layout` on
-the RTL of this release, which adds the reset of the inbound message fields
-of `jl2_fabric_in`, the shared free-entry pick of `jl2_req_decide` and the
-removal of the LR hold count from `jl2_req_book`.
+against 2,778 ps, before placement.
 
-| Build | RTL | Cells | Flops | Macros | Worst setup slack | TNS |
-|---|---|---|---|---|---|---|
-| default (256 KiB, 8 ways) | fbc8660 | 214,897 | 24,186 | 319 | +551.6 ps | 0 |
-| layout (32 KiB, 4 ways) | fbc8660 | 181,459 | 24,027 | 57 | +558.4 ps | 0 |
-| layout (32 KiB, 4 ways) | this release | 181,546 | 24,020 | 57 | +505.7 ps | 0 |
+| Build | RTL | Cells | Flops | Macros | Area | Worst setup slack | TNS |
+|---|---|---|---|---|---|---|---|
+| layout (32 KiB, 4 ways) | previous release | 181,546 | 24,020 | 57 | | +505.7 ps | 0 |
+| layout (32 KiB, 4 ways) | this release | 122,873 | 15,193 | 105 | 32,163.0 um2 | +512.3 ps | 0 |
+| default (256 KiB, 8 ways) | previous release (fbc8660) | 214,897 | 24,186 | 319 | | +551.6 ps | 0 |
+| default (256 KiB, 8 ways) | this release | 156,204 | 15,352 | 367 | 107,205.3 um2 | +523.5 ps | 0 |
 
-The worst paths of both builds are the combinational APB read from
-`s_apb_paddr` to `s_apb_prdata`. The worst path from a register is the P3
-valid flag to the data-bank write address, +1,071.9 ps in the default build
-(`make synth-paths`).
+The worst path of both builds is the combinational APB read from
+`s_apb_paddr` to `s_apb_prdata`.
 
-The layout units reached the steps below (RTL of commit 35d1fae), as
-printed by `syn/report.py`, the script of `make pnr-report`. Three units are
-routed with no DRC violation and meet setup and hold at both corners. The
-others have no sign-off figure (slack after routing at both corners, power,
-router DRC count).
+The blocks of `make pnr` reached the steps below (`make pnr-report`).
+`jl2_regs` was hardened on the RTL of d7e4256, which did not change it.
 
-| Unit | Last step done | Setup slack WC / BC | Hold slack WC / BC | Power WC | DRC |
+| Block | Last step done | Setup slack WC / BC | Hold slack WC / BC | Power WC | DRC |
 |---|---|---|---|---|---|
-| `jl2_inv_queue` | GDS | +802.1 / +966.8 ps | +67.1 / +50.9 ps | 0.463 mW | 0 |
-| `jl2_tag_array` (6 macros) | GDS | +1,474.5 / +1,577.8 ps | +40.8 / +8.9 ps | 12.500 mW | 0 |
-| `jl2_fabric_if` | GDS | +232.9 / +695.4 ps | +27.2 / +32.0 ps | 2.310 mW | 0 |
-| `jl2_mshr` (MSHRS=4) | clock tree | -0.004 ps | +43.5 ps | | |
-| `jl2_req_pipe` (MSHRS=4) | floorplan | -78.8 ps | -2.8 ps | | |
-| `jl2_data_ctrl` | floorplan | +646.6 ps | +18.3 ps | | |
-| `jl2_snoop`, `jl2_victim_buf`, `jl2_core_if`, `jl2_regs` | synthesis | | | | |
+| `jl2_regs` | GDS and abstract | +556.4 / +870.9 ps | +84.7 / +45.6 ps | 0.072 mW | 0 |
+| `jl2_fabric_if`, `jl2_inv_queue` | global route (+342.6, +945.0 ps setup), stopped in detailed route | | | | |
+| `jl2_tag_array` | clock tree; global route failed with congestion | | | | |
+| `jl2_data_ctrl` | floorplan, stopped in macro placement | | | | |
+| the five restructured units, `jl2_top` | not run | | | | |
 
 Other runs, each with its target:
 
 | Run | Result |
 |---|---|
-| `make test` | 221 tests on nine builds, 220 passed, 1 failed (`tiny/rand_2c +IQ_LOAD`, listed in `dv/tests/known_failures.txt`), in `.ci/run` on a clean clone of aa86204 |
-| `make model` | four rumur runs pass with no error and no deadlock: protocol at three caches and two lines with two open transactions (4,418,602 states), one line, a pair, and the pipeline (2,941,384 states) |
-| `make formal` | "no message for a queued line" proved by k-induction (depth 6); single ownership and dirty data once bounded to depth 23, the MSHR retire bound to depth 34 (induction undecided, abc pdr without result in 1,200 s); five harness invariants hold to depth 22 |
-| `make formal-book`, `make miter` | mutant row 23 proved unobservable by an invariant of the MSHR book (k-induction depth 12 and abc pdr both pass), row 24 proved by reset convergence (all 880 registers equal two cycles after reset); both on the formal build only |
+| `make test` | On this release's tree the 95 runs of build one pass, among them the new tests of `dv/tests/tiles.list`. The run of all nine builds did not finish before the release. On the tree before the last two commits (a register-file model that kept each row in a register of its own, and the fill-storm miss stream) 126 of 181 runs ran on all nine builds and passed, except `fence_mp` and `fence_mp_nofence` on two, which ran into the runner's 600 s limit under that slower model. Previous release: 221 tests, 220 passed, 1 failed (`tiny/rand_2c +IQ_LOAD`, listed), in `.ci/run` of aa86204 |
+| `make model` | four rumur runs of the previous release pass with no error and no deadlock: protocol at three caches and two lines with two open transactions (4,418,602 states), one line, a pair, and the pipeline (2,941,384 states). `make model-full` (three caches, two lines, every feature on) found no error but did not finish: 23.8 million states after 4,907 s at two open transactions |
+| `make formal` | "no message for a queued line" proved by k-induction (depth 6). Single ownership, dirty data once and the MSHR retire bound undecided: every property and all 15 harness invariants hold to depth 20 from reset, the induction step of single ownership fails at length 3, and abc pdr gave no result in 6,387 s. Run on the RTL of d7e4256 |
+| bound SVA | each of the four properties runs as a bound assertion in `make test`, and each was seen failing on a broken copy of this release's RTL, listed in `doc/verification.rst` section 6 |
+| `make formal-book` | the MSHR book invariant of `jl2_req_book` passes k-induction (depth 12) and abc pdr |
+| `make miter` | mutant row 24 proved by reset convergence (all 880 registers equal two cycles after reset), formal build only |
 | `make coverage` (one, two, small, tiny; RTL of 35d1fae) | 99.1% of RTL lines, 97.8% of branches, 126 of 132 cover bins; the lines not reached and their reasons are in `doc/verification.rst` |
 | `make regress` (rand and maint lists) | 117 runs passed, 0 failed: 105 long seeds of the random multi-cache tests over six builds and 12 long maintenance runs, on the builds of a clean clone of f87da75; the fence list was not run |
-| further random seeds | 120 seeds not in any list (rand_4c 301 to 340 on four and 301 to 320 on sets64; rand_2c 301 to 320 on small, sets4k and tiny; 3,000 operations each) run by `dv/tb/run_tests.sh`, the runner of `make test`, on the RTL of fbc8660: 120 passed; of `fence_long.list` only its two lines on build two ran (10,000 iterations each, passed) |
 | `make eqy` | the planted control is found different; the earlier results for rows 24 and 26 were false passes of eqy's sat strategy and are withdrawn (the target now uses the sby strategy); row 26 differs in four of five builds |
-| `make gls` | reset and read tests pass on the layout netlist of this release's RTL (reset: every control output known, 18 of 18 register reads right; read: 8 misses, 8 stores, 32 beats compared); each test failed on broken copies of the netlist (a response data bit tied, a read flop tied, resets removed) |
-| `make mutants` | 66 deliberate test bugs: 56 killed, 4 survive (26, 47, 92, 96), 2 proved equivalent (23, 24), 4 lost their lines (3, 14, 39, 40); the 60 live rows ran in `.ci/run` of aa86204, each as recorded |
+| `make gls` | reset and read tests passed on the layout netlist of the previous release; not rerun on this release's RTL |
+| `make mutants` | 73 deliberate test bugs: 61 recorded killed, 5 survived (26, 47, 92, 96, 141), 1 proved equivalent (24), 6 lost their lines (3, 14, 23, 39, 40, 97). The last whole run was the previous release's (`.ci/run` of aa86204, every live row as recorded). This release's new rows were run one by one with `dv/mutants/run.sh`: 110, 112, 120, 130, 131 and 152 killed, 141 survived |
 
 ## Known issues
 
-- `make pnr` has completed three of ten units (`jl2_inv_queue`,
-  `jl2_tag_array` and `jl2_fabric_if`, all met; `jl2_fabric_if` on the RTL
-  before its queue match moved into `jl2_iq_match` and before its inbound
-  fields were reset). `jl2_mshr` reached the clock tree, two units the
-  floorplan, and four units were synthesized only, because the runs shared
-  an overloaded machine. This is the second layout attempt. Routing, DRC,
-  power and sign-off slack of the other seven units are not measured.
-- Paths that cross units are timed only as two halves, each within its port
-  budget, because the layout is done unit by unit. `jl2_mshr` misses setup
-  by 0.004 ps after the clock tree at `ack_line[32]`, because output delays
-  are given from the ideal clock.
-- `jl2_req_pipe` is laid out at 41,483 cells, slightly past 40,000, and is
-  not split further.
-- The default build has not been synthesized on this release's RTL (last
-  run on fbc8660); the layout build has. The broken-netlist runs of
-  `make gls` used the netlists of 2ad5991 and fbc8660.
-- The two RAM write-address selects (tag walk and data bank write row),
-  which drive 40 and 64 tiles, are left for the flow to buffer after
-  placement.
-- SymbiYosys proves one of the four properties. Single ownership, dirty data
-  once and the retire bound end as bounded checks (depths 23, 23, 34) after
-  the second attempt, because their inductions need invariants over the
-  request pipeline and MSHR phases that the harness does not name. "Dirty
-  data once" has no bound SVA in Verilator.
-- Mutant 26 (the PLRU clearing walk counts down, so only the first and last
-  sets are cleared) survives. No test checks a victim choice against an
-  uncleared PLRU row, and it is not known whether any port can show it.
+- `make pnr` is now a hierarchical layout of the whole `jl2_top`, and this
+  is its first attempt. One block is finished and met (`jl2_regs`).
+  `jl2_inv_queue` and `jl2_fabric_if` reached global route with positive
+  setup slack, `jl2_data_ctrl` its floorplan, and `jl2_tag_array` failed
+  global route with congestion (659 overflows) once block routing was held
+  to M5 and below, which the earlier unit-by-unit run did not do. The five
+  restructured units and the top have not been run, so no path between
+  blocks is timed and the layout has no sign-off figure.
+- Review row T5 is open. The register-file Liberty has one corner, and
+  `jl2_tag_array` (`core_rd_row`, `snp_rd_row`), `jl2_data_ctrl`
+  (`rd_data0`, `rd_data1`) and `jl2_mshr` (`fill_rd_data`) drive block
+  outputs from tiles without a flop, so their BC hold checks between blocks
+  use slow-corner tile delays. Registering the data bank output would add a
+  cycle to the load hit, which is at its 5-cycle limit.
+- SymbiYosys proves one of the four properties (no message for a queued
+  line, k-induction depth 6). Single ownership, dirty data once and the
+  MSHR retire bound are undecided after this attempt with strengthened
+  induction: they hold to depth 20 from reset with 15 harness invariants,
+  and abc pdr gave no result in 6,387 s. The induction still lacks
+  invariants on the valid encodings of every MSHR, victim and snoop entry,
+  on the inbound response and data queues of `jl2_fabric_in` against the
+  home's phases, on the snoop lookup and request pipeline stages against
+  the MSHR, victim and snoop books, and, for the retire bound, on its wait
+  counter against the MSHR phases. The proofs ran on the RTL before this
+  release's restructuring, and the harness reads internal signals of the
+  restructured units, so `make formal` has not been run on this release.
+- The Murphi run at three caches and two lines with every feature on
+  (`make model-full`) has not finished at any open-transaction limit: at a
+  limit of two it had 23.8 million states after 4,907 s in 519 MB, with no
+  error. Time, not memory, was the limit. The passing run of `make model`
+  at that size still needs SPLIT_ACKS=0, STORE_AT_GRANT=0 and FENCE_MODEL=0
+  at two open transactions.
+- `jl2_dirty_chk` waits at most 4,096 cycles with both outbound credits
+  free for the handoff of dirty data, a testbench bound.
+- The T2 case (a 64-byte read finding both beats in the write buffer) is
+  reached by no test: `tile_wb_both_beats` passes with a broken forward of
+  the second beat, and the T2 cover count is 0 in every run. The T4 case
+  (two snoop slot writes in one cycle) is met only by `tiny/rand_2c` on
+  seeds that no list runs, and `tile_snoop_slots` met it only on a broken
+  copy.
+- Mutant 96 (every install beats a waiting snoop op) survives
+  `large/snoop_bound +FILL_STORM` at 15 cycles against the limit of 20,
+  because installs from back-to-back fills take at most every other slot.
+  Mutant 26 (the PLRU clearing walk counts down) survives
+  `plru_reset_victim`, because an install writes every tree bit on its
+  way's path. Neither specification states the first victim after reset.
+- Mutant 141 (a `jl2_req_pipe` line of the merged fill beats) survives
+  `partial_store`; `tiny/rand_2c` seed 2 kills it, but the mutant runner
+  runs seed 1 only.
 - Mutant 47 survives, because it only lets a hit that meets a CLEAN's
   install op in the same cycle be answered before the Writeback data
   leaves, which the interface specification allows (section 6.3).
 - Mutant 92 (row 91's change, killed by `maint_pinned_miss` and
   `maint_pinned_install`) survives `maint_pinned`, where the tag pin holds
   the request.
-- Mutant 96 (every install beats a waiting snoop op) survives
-  `large/snoop_bound` at 14 cycles against the limit of 20, so no row
-  shows the snoop bound check failing. `fence_mp` has no killed row of its
-  own either (row 31 is killed by `fence_snoop`).
-- Mutants 23 and 24 are proved equivalent only with the formal build's
-  parameters, because the other builds are too large for `make formal-book`
-  and `make miter`.
-- `make eqy` proved rows 24 and 26 "equivalent" in the last release. Those
-  were false passes of eqy's sat strategy, which passes any partition that
-  holds a register. The target now uses the sby strategy and first checks a
-  planted difference, and the earlier claims are withdrawn.
-- In mutant rows 90, 91, 94, 95 and 97 a bound checker stops the run before
+- Mutant 24 is proved equivalent only with the formal build's parameters,
+  because the other builds are too large for `make miter`.
+- In mutant rows 90, 91, 94 and 95 a bound checker stops the run before
   the test's own check, so those checks were seen failing only with
   `+verilator+error+limit+1000`.
+- The whole mutant table has not been run on this release's RTL. Only the
+  rows on new logic (110, 112, 120, 130, 131, 141, 152) and rows 1, 12, 13,
+  19, 20, 30 and 34 were rerun; the moved rows 17, 28, 53, 100, 47, 91, 92
+  and 95 were not.
 - `fence_snoop` kills mutant 31 through the order of the line-loss notice
   and a load that finds its line still queued. With the mutant no load
-  returned stale data, because the apply still won the pipeline slot. The
-  test does not require a queued entry at a FENCE on IQ_DEPTH 1, because
-  there the single entry fills the queue and is promoted.
+  returned stale data, because the apply still won the pipeline slot.
 - `tiny/rand_2c +IQ_LOAD` peaks at 2 queue entries (a listed known
-  failure), because the tiny build holds only four lines.
+  failure), because the tiny build holds only four lines. The `+IQ_LOAD`
+  mode makes no partial stores.
 - `review_upgrade_owner_evict` (review row M3) has failed only with a
   testbench home that grants E to an O requester, never on lost dirty
   data, because the cache keeps M for an Upgrade from O on every path
@@ -222,29 +255,28 @@ Other runs, each with its target:
   filled invalidation queue should drain sooner than a single entry. The
   design promotes only on a full queue, a waiting FENCE, a waiting message
   or 64 cycles of age, and the tests assume nothing else.
-- `make regress` was last run without `fence_long.list`; of that list only
-  the two lines of build two ran. `ram_tiles` on large and sets4k runs only
-  in `make regress`, and the PLRU tiles are checked only by `way_plru` on
-  one set.
-- Coverage was measured on four of the nine builds, on RTL before this
-  release's last changes.
+- `make regress`, `make coverage` and `make gls` were not rerun on this
+  release's RTL. `make regress` was last run without `fence_long.list`,
+  and coverage was measured on four of the nine builds.
 - An LR merged behind another request's miss gets no CompAck hold, so its
   SC can fail when another cache writes the line (specified behaviour).
-- The three-cache, two-line Murphi run allows at most two open
-  transactions, and the protocol and pipeline runs take longer than five
-  minutes on a loaded machine (520 s and 746 s of CPU time).
-- The reference model merges byte-masked stores exactly only on lines that a
-  single cache writes, so the random multi-cache test uses whole-word strobes
-  on shared lines. Its stale-read allowance for a queued invalidation is
-  1024 cycles, a testbench bound.
+- The reference model allows a stale read only while the reading cache
+  holds a queued invalidation for the line and until a FENCE accepted in
+  that window has responded. Without `+IQ_LOAD` no stale read is allowed
+  in any run, so only the loaded-queue mode exercises the window.
 - `s_core_req_ready` and `s_core_rsp_valid` are gated by `rst_n` so that they
   are low in the first reset cycle, because no synchronously reset register
   is low in that cycle.
-- `jl2_req_pipe.v` is 1,335 lines, most of them ports and instance
-  wiring. `jl2_replay_q.v` still picks its free slot with a loop of its own
-  rather than `jl2_low_pick`.
-- `.ci/run` on a clean clone of aa86204 took 2,235 s on an idle 8-core
-  machine: `make lint` 43 s, `make test` 824 s, `make elab` 27 s and
-  `make mutants` 1,341 s. Lint, test and elab take about 15 minutes against
-  an aim of ten, because the nine testbench builds need about 4,100 s of
-  compiling from a clean clone.
+- Small arrays of the small and formal builds (two rows) map to tiles under
+  the flop limit of 384 bits, where flops would be smaller. Those builds
+  are simulated and proved only.
+- `.ci/run` runs lint, test and elab. On a clean clone of d7e4256 with an
+  empty HOME under `taskset -c 0,1` (two cores) it passed in 3,210 s (lint
+  33 s, test 3,147 s, elab 24 s), inside the 60-minute limit. Since then the
+  test program is compiled at the run-once level, which took build one from
+  404 to 272 CPU-seconds of compiling and makes its runs about half again
+  as long, and this release adds tests, checkers and a byte-exact reference
+  model. The same measurement on this release's tree was spoiled by another
+  run on the same two cores and stopped, so this release's 2-core figure is
+  not known. Lint, test and elab still take well over the aim of ten
+  minutes.
