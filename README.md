@@ -160,7 +160,7 @@ Other runs, each with its target:
 
 | Run | Result |
 |---|---|
-| `make test` | On this release's tree the 95 runs of build one pass, among them the new tests of `dv/tests/tiles.list`. The run of all nine builds did not finish before the release. On the tree before the last two commits (a register-file model that kept each row in a register of its own, and the fill-storm miss stream) 126 of 181 runs ran on all nine builds and passed, except `fence_mp` and `fence_mp_nofence` on two, which ran into the runner's 600 s limit under that slower model. Previous release: 221 tests, 220 passed, 1 failed (`tiny/rand_2c +IQ_LOAD`, listed), in `.ci/run` of aa86204 |
+| `make test` | On this release's tree the 95 runs of build one pass, among them the new tests of `dv/tests/tiles.list`. The run of all nine builds did not finish before the release. On the tree before the last two commits (a register-file model that kept each row in a register of its own, and the fill-storm miss stream) 126 of the 181 runs were run and passed, except `fence_mp` and `fence_mp_nofence` on two, which ran into the runner's 600 s limit under that slower model. Previous release: 221 tests, 220 passed, 1 failed (`tiny/rand_2c +IQ_LOAD`, listed), in `.ci/run` of aa86204 |
 | `make model` | four rumur runs of the previous release pass with no error and no deadlock: protocol at three caches and two lines with two open transactions (4,418,602 states), one line, a pair, and the pipeline (2,941,384 states). `make model-full` (three caches, two lines, every feature on) found no error but did not finish: 23.8 million states after 4,907 s at two open transactions |
 | `make formal` | "no message for a queued line" proved by k-induction (depth 6). Single ownership, dirty data once and the MSHR retire bound undecided: every property and all 15 harness invariants hold to depth 20 from reset, the induction step of single ownership fails at length 3, and abc pdr gave no result in 6,387 s. Run on the RTL of d7e4256 |
 | bound SVA | each of the four properties runs as a bound assertion in `make test`, and each was seen failing on a broken copy of this release's RTL, listed in `doc/verification.rst` section 6 |
