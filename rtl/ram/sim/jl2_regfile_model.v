@@ -24,18 +24,23 @@ module jl2_regfile_model #(
 
   // Power-up contents, one random value per row. Verilator would give every
   // row of the array the same start value, so a read of an unwritten row
-  // could pass unnoticed.
+  // could pass unnoticed. Each row takes whole 32-bit draws, because a loop
+  // over bits is unrolled for every tile and slows the build.
 `ifndef FORMAL
+  localparam DRAWS = (WIDTH + 31) / 32;
+
   integer init_row;
-  integer init_bit;
-  reg [31:0] init_draw;
+  integer init_word;
+  /* verilator lint_off UNUSEDSIGNAL */  // draw bits above WIDTH are dropped
+  reg [DRAWS*32-1:0] init_draw;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   initial begin
     for (init_row = 0; init_row < DEPTH; init_row = init_row + 1) begin
-      for (init_bit = 0; init_bit < WIDTH; init_bit = init_bit + 1) begin
-        init_draw = $random;
-        mem[init_row][init_bit] = ^init_draw;
+      for (init_word = 0; init_word < DRAWS; init_word = init_word + 1) begin
+        init_draw[init_word*32+:32] = $random;
       end
+      mem[init_row] = init_draw[WIDTH-1:0];
     end
   end
 `endif
