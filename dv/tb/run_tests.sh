@@ -40,7 +40,20 @@ run_one() {
   fi
 }
 export -f run_one
-echo "$jobs" | xargs -P "$jobs_max" -L 1 bash -c 'run_one "$@"' run_one "$out" "$build"
+
+# Run order
+# The runs named in dv/tests/run_costs.txt start first, longest first, so
+# that the parallel jobs finish together. The others follow in list order.
+costs=dv/tests/run_costs.txt
+order=$(echo "$jobs" | awk -v costs="$costs" '
+  FILENAME == costs { sub(/#.*/, ""); if (NF >= 2) cost[$1] = $2; next }
+  NF {
+    weight = 0
+    if (($1 "/" $2 "/" $3) in cost) weight = cost[$1 "/" $2 "/" $3]
+    else if (($1 "/" $2) in cost) weight = cost[$1 "/" $2]
+    printf "%s\t%d\t%s\n", weight, FNR, $0
+  }' $([ -f "$costs" ] && echo "$costs") - | sort -t "$(printf '\t')" -k1,1gr -k2,2n | cut -f3-)
+echo "$order" | xargs -P "$jobs_max" -L 1 bash -c 'run_one "$@"' run_one "$out" "$build"
 
 # Summary, with the known failures that do not fail the target
 known=dv/tests/known_failures.txt
