@@ -85,18 +85,20 @@ TB_BINS := $(foreach c,$(TB_CONFIGS),$(BUILD)/tb/$(c)/Vjl2_tb_top)
 
 # Verilator writes the C++, then the model is compiled by a sub-make that
 # shares the jobserver of make -j, so every build gets the processors that
-# the others leave idle.
+# the others leave idle. Each step prints its wall and processor time.
 tb_jobs = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(BUILD_JOBS))
 
 $(BUILD)/tb/%/Vjl2_tb_top: $(TB_DEPS)
 	@mkdir -p $(BUILD)/tb/$*
 	@echo "build testbench $*"
-	@$(VERILATOR) --cc --exe --main --output-groups 0 $(VFLAGS_CC) \
+	@TIMEFORMAT='build testbench $*: Verilator %0R s, %0U s processor'; \
+	  time $(VERILATOR) --cc --exe --main --output-groups 0 $(VFLAGS_CC) \
 	  --top-module jl2_tb_top $(call tb_params,$*) \
 	  --Mdir $(BUILD)/tb/$*/obj -o ../Vjl2_tb_top \
 	  -f $(SIM_F) $(TB_SRCS) $(wildcard dv/checkers/*.sv) $(wildcard dv/ref/*.c) \
 	  > $(BUILD)/tb/$*/build.log 2>&1 || { tail -40 $(BUILD)/tb/$*/build.log; exit 1; }
-	@$(MAKE) --no-print-directory $(tb_jobs) -C $(BUILD)/tb/$*/obj -f Vjl2_tb_top.mk -f $(CURDIR)/dv/tb/jl2_tb_obj.mk \
+	@TIMEFORMAT='build testbench $*: C++ %0R s, %0U s processor'; \
+	  time $(MAKE) --no-print-directory $(tb_jobs) -C $(BUILD)/tb/$*/obj -f Vjl2_tb_top.mk -f $(CURDIR)/dv/tb/jl2_tb_obj.mk \
 	  $(OPT_MAKEFLAGS) OBJCACHE=$(CCACHE) \
 	  >> $(BUILD)/tb/$*/build.log 2>&1 || { tail -40 $(BUILD)/tb/$*/build.log; exit 1; }
 
