@@ -58,7 +58,7 @@ derived() {
     return
   fi
   {
-    for f in $sources; do echo "read_verilog -I $PWD/rtl/include $PWD/$f"; done
+    for f in $sources; do echo "read_verilog -D FORMAL -I $PWD/rtl/include $PWD/$f"; done
     echo "hierarchy -top jl2_top $params"
     echo "ls"
   } > "$script"
@@ -66,10 +66,12 @@ derived() {
     awk -v u="$unit" '{n = split($1, part, "\\"); for (i = 1; i <= n; i++) if (part[i] == u) print $1}' | head -1
 }
 
-# Read script of one side, flattened with memories as registers
+# Read script of one side, flattened with memories as registers. FORMAL
+# leaves out the random power-up rows of the register-file model, so its
+# rows start free like every other register.
 reader() {
   local root=$1 side=$2 name=$3 params=$4 f
-  for f in $sources; do echo "read_verilog -I $PWD/rtl/include $root/$f"; done
+  for f in $sources; do echo "read_verilog -D FORMAL -I $PWD/rtl/include $root/$f"; done
   echo "hierarchy -top jl2_top $params"
   [ "$name" != jl2_top ] && echo "rename $name jl2_unit_$side" || echo "rename jl2_top jl2_unit_$side"
   echo "hierarchy -top jl2_unit_$side"
