@@ -1523,6 +1523,23 @@ the miss stream refilling the MSHRs between them. The mutant runner passes
 no plusargs, so the test name ``snoop_bound+FILL_STORM`` selects the same
 mode.
 
+The mode ``+UPGRADE_STORM`` of snoop_bound (``dv/tests/snoop_storm.list``,
+build large) makes installs ready faster than P0 can take them. Before the
+storms the test loads 2 × MSHRS lines and takes each from E to S with a
+SnpShared probe. In each storm half of the MSHRs hold the Upgrade of a
+PREFETCH_W to one of these S lines and the other half hold a 32-byte LOAD
+miss. The home holds every grant until all of them are ready, the test
+sends a burst of 2 × MSHRS + 16 probes to E lines, and after SNOOP_DEPTH +
+4 cycles the home lets the grants go together. The UpgradeGrants carry no
+data and follow each other on the response link, while the fills take two
+beats each on the data link. For the first MSHRS / 2 cycles installs
+therefore become ready at up to 1.5 per cycle, a backlog builds up at P0,
+and installs could take every P0 slot for about MSHRS cycles. The snoop
+ops must still be answered within the bound of 20 cycles. Four storms are
+run. The test prints the UpgradeGrants and fills received in the storms,
+the installs granted at P0, how many of them were granted while a snoop op
+waited, and the longest run of install grants in consecutive cycles.
+
 The tests printed the figures below with ``dv/tb/run_tests.sh build
 dv/tests/tiles.list`` on the RTL of commit d7e4256. The times are processor
 seconds of one run. Seeds 1 and 2 printed the same counts.
@@ -1693,35 +1710,39 @@ Target             Runs
                    ``dv/formal/miter/rows.list`` (section 11.5), outside CI.
                    Fails unless every row is proved and every control line
                    is told apart
+``make            Victim proofs of row 26 on ``jl2_plru`` (section 11.5),
+miter-plru``       outside CI. Fails unless every proof passes and every
+                   control job fails
 ================== ============================================================
 
 The test lists are read by ``dv/tb/run_tests.sh`` and run as listed below.
 
-============================ ================ ===============================================
-List                         Target           Tests
-============================ ================ ===============================================
-``dv/tb/tests.list``         ``make test``    Directed tests of one cache, review findings,
-                                              Murphi counterexamples
-``dv/ref/tests.list``        ``make test``    System tests against the reference model,
-                                              performance figures
-``dv/tests/param.list``      ``make test``    Random tests and parameter tests at the
-                                              parameter ends, snoop bound and message passing
-                                              at the MSHR and IQ_DEPTH ends
-``dv/tests/maint.list``      ``make test``    CLEAN and INVAL, error capture, LR hold, aged
-                                              install, APB after reset, RAM tiles on one and
-                                              sets64
-``dv/tests/fence.list``      ``make test``    Message passing and loaded queues
-``dv/tests/reset.list``      ``make test``    Reset with busy queues, hits beside misses
-``dv/tests/review.list``     ``make test``    Clean victims under SnpShared, an Upgrade from
-                                              O followed by an eviction
-``dv/tests/mshr_wait.list``  ``make test``    Hits while a request waits for a free MSHR, a
-                                              LOAD behind the Upgrade of an LR
-``dv/tests/rand_long.list``  ``make regress`` Long seeds of the random tests
-``dv/tests/maint_long.list`` ``make regress`` Long seeds of maint_rand, maint_queued and
-                                              maint_cross, ram_tiles on large and sets4k
-``dv/tests/fence_long.list`` ``make regress`` 10,000 iterations of the message-passing tests,
-                                              long seeds of the loaded-queue mode
-============================ ================ ===============================================
+============================== ================ ===============================================
+List                           Target           Tests
+============================== ================ ===============================================
+``dv/tb/tests.list``           ``make test``    Directed tests of one cache, review findings,
+                                                Murphi counterexamples
+``dv/ref/tests.list``          ``make test``    System tests against the reference model,
+                                                performance figures
+``dv/tests/param.list``        ``make test``    Random tests and parameter tests at the
+                                                parameter ends, snoop bound and message passing
+                                                at the MSHR and IQ_DEPTH ends
+``dv/tests/maint.list``        ``make test``    CLEAN and INVAL, error capture, LR hold, aged
+                                                install, APB after reset, RAM tiles on one and
+                                                sets64
+``dv/tests/fence.list``        ``make test``    Message passing and loaded queues
+``dv/tests/reset.list``        ``make test``    Reset with busy queues, hits beside misses
+``dv/tests/review.list``       ``make test``    Clean victims under SnpShared, an Upgrade from
+                                                O followed by an eviction
+``dv/tests/mshr_wait.list``    ``make test``    Hits while a request waits for a free MSHR, a
+                                                LOAD behind the Upgrade of an LR
+``dv/tests/snoop_storm.list``  ``make test``    Snoop service under an Upgrade storm on large
+``dv/tests/rand_long.list``    ``make regress`` Long seeds of the random tests
+``dv/tests/maint_long.list``   ``make regress`` Long seeds of maint_rand, maint_queued and
+                                                maint_cross, ram_tiles on large and sets4k
+``dv/tests/fence_long.list``   ``make regress`` 10,000 iterations of the message-passing tests,
+                                                long seeds of the loaded-queue mode
+============================== ================ ===============================================
 
 The random tests of several caches run in both places, as listed below
 (``dv/tests/param.list``, ``dv/ref/tests.list`` and
@@ -2156,6 +2177,21 @@ sequence can tell them apart. A later reset is a case of the same check.
 The bounded check is therefore a complete proof. A control line marked
 "differs" must fail, which shows that the check can fail.
 
+Every source is read with ``FORMAL`` defined, which leaves out the random
+power-up rows that the register-file model draws in an initial block, so
+its rows start free like every other register. Without the define Yosys
+stops on that memory initialization, as it did on this release's tree in
+an attempt at row 26 on ``jl2_top`` of the formal build. Row 24 has not
+been proved again since the register-file model was changed.
+
+``make miter-plru`` (``dv/formal/miter/plru.sh``) checks row 26 at the
+victim outputs of ``jl2_plru`` instead of its registers, for the reason
+given with the row below. The harness ``jl2_plru_walk_fv`` holds the
+unchanged unit and a copy with the row applied under another module name,
+and abc pdr proves each size given as sets:ways (by default 4:4, 8:8 and
+16:4). A control job at each size drops the rule on touched ways and must
+fail.
+
 ``make formal-book`` proves row 23 through an invariant of the whole
 design, with ``jl2_top`` of the formal build and every input free (section
 11.5.1).
@@ -2307,17 +2343,35 @@ Row    Reason it survives
        cleared and the other PLRU rows keep their power-up contents, while
        section 11 of the architecture clears the whole array. The row
        survives plru_reset_victim (section 8.2, ``dv/mutants/run.sh 26``),
-       in which all 512 sets still evicted tag 0 and then tag 2. An
-       install writes the tree bits on the path of its way, and every bit
-       lies on the path of some way, so the power-up contents are gone
-       once every way of a set has been installed. Before that a miss
-       takes an invalid way, or, with every invalid way reserved, a valid
-       way picked by the PLRU, which the test drives and which did not
-       depend on the power-up bits above the reserved ways. No traffic is
-       known that makes them visible at the ports. With the sby strategy
-       of eqy (``dv/formal/eqy/run.sh 26``, 34 minutes for the five
-       builds) every partition of ``jl2_plru`` but ``walk_set_reg`` was
-       proved in the builds default, small, large and layout, and
+       in which all 512 sets still evicted tag 0 and then tag 2. The victim
+       walk reads a tree node only when eligible ways lie on both sides of
+       it, and an eligible invalid way is taken before the walk is used.
+       A node that decides a victim therefore has valid ways on both
+       sides. A way becomes valid only by a fill install, which writes
+       every node on the path of its way, so the node has been written
+       since reset in both copies and the power-up contents never decide
+       a victim. ``make miter-plru`` (``dv/formal/miter/plru.sh``) proves
+       this for ``jl2_plru`` with the row applied against the unchanged
+       unit. Both copies see the same inputs, no op reaches P1 before the
+       walk of the unchanged copy has ended, and at each P2 choice every
+       eligible way that is not invalid must have been touched since
+       reset. Under these rules the two copies report the same victim at
+       every choice that has an eligible way. abc pdr proved it at 4 sets
+       and 4 ways (8 s), 8 sets and 8 ways (210 s) and 16 sets and 4 ways
+       (354 s). At 128 sets and 4 ways, the PLRU of the layout build, it
+       was stopped undecided after 19 min 51 s at frame 133 (under 0.6 GB).
+       The control job of each size drops the rule on touched ways and
+       fails, as it must. The rule itself, that a valid way was installed
+       since the last reset, rests on the tag-clearing walk and on the
+       install path of ``jl2_req_decide``, and is not proved. ``make
+       miter`` cannot prove the row. The PLRU rows that the row leaves
+       uncleared differ between the copies for as long as no install
+       writes them, so registers never agree by a fixed cycle k in any
+       build with more than two sets. In the two sets of the formal build
+       the count down visits the same sets as the count up. With the sby
+       strategy of eqy (``dv/formal/eqy/run.sh 26``, 34 minutes for the
+       five builds) every partition of ``jl2_plru`` but ``walk_set_reg``
+       was proved in the builds default, small, large and layout, and
        ``walk_set_reg`` failed in each. The formal build passed.
 47     A request that meets a line pinned by an earlier CLEAN. The row
        survives maint_pinned_miss and maint_pinned_install, which sweeps

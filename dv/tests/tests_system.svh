@@ -18,12 +18,15 @@ bit     sys_snp_open   [256];
 int     sys_snp_max;
 int     sys_snp_count;
 int     sys_fill_beats;
+int     sys_inst_run;
+int     sys_inst_max;
 bit     sys_mon_on;
 
 // verilator lint_off BLKSEQ  // monitor state is read back within the same cycle
 always @(posedge clk) begin
   if (!rst_n) begin
     sys_rsp_credit = 0;
+    sys_inst_run   = 0;
     for (int s = 0; s < 256; s++) sys_snp_open[s] = 1'b0;
   end else begin
     for (int s = 0; s < 256; s++) if (sys_snp_open[s] && sys_rsp_credit == 0) sys_snp_blocked[s]++;
@@ -44,6 +47,9 @@ always @(posedge clk) begin
       end
     end
     if (`JL2_SYS_C0.s_dat_valid) sys_fill_beats++;
+    if (`JL2_SYS_C0.u_dut.u_req_pipe.mshr_inst_grant) sys_inst_run++;
+    else sys_inst_run = 0;
+    if (sys_mon_on && sys_inst_run > sys_inst_max) sys_inst_max = sys_inst_run;
     sys_rsp_credit = sys_rsp_credit + int'(`JL2_SYS_C0.m_rsp_crd) - int'(`JL2_SYS_C0.m_rsp_valid);
     if (sys_rsp_credit > `JL2_CRD_MAX) sys_rsp_credit = `JL2_CRD_MAX;
   end
@@ -400,6 +406,10 @@ task automatic test_snoop_bound();
   int storms;
   int burst;
   storm = $test$plusargs("FILL_STORM") || test_name == "snoop_bound+FILL_STORM";
+  if ($test$plusargs("UPGRADE_STORM") || test_name == "snoop_bound+UPGRADE_STORM") begin
+    snoop_bound_upgrade_storm();
+    return;
+  end
   cfg.home_random = 0;
   cfg.home_latency = 120;
   cfg.req_credits = 15;
@@ -554,6 +564,136 @@ task automatic test_snoop_bound();
            sys_snp_max, sys_snp_count, probes, busy_max);
   check(sys_snp_count > 0, "snoop_bound: no snoop measured");
   check(!storm || storms == 4, "snoop_bound: fill storms missing");
+  check(busy_max == MSHRS, $sformatf("snoop_bound: only %0d of %0d MSHRs busy", busy_max, MSHRS));
+  check(sys_snp_max <= 20, $sformatf("snoop_bound: %0d cycles, limit 20", sys_snp_max));
+  sys_model_ok("snoop_bound");
+endtask
+
+// With +UPGRADE_STORM half of the MSHRs hold Upgrades of S lines and half
+// hold read misses. The home holds every grant and then releases them all
+// while a snoop burst waits at the credit limit. UpgradeGrants come one per
+// cycle on the response link and fills one per two cycles on the data link,
+// so installs become ready faster than P0 can take them.
+task automatic snoop_bound_upgrade_storm();
+  line_t targets[$];
+  line_t shared[$];
+  line_t misses[$];
+  line_data_t d;
+  bit [2:0] st;
+  bit stop;
+  int busy_max;
+  int probes;
+  int storms;
+  int burst;
+  int half;
+  int upgrades;
+  int fills;
+  int installs;
+  int passed;
+  cfg.home_random = 0;
+  cfg.home_latency = 20;
+  cfg.req_credits = 15;
+  cfg.rsp_credits = 15;
+  cfg.dat_credits = 15;
+  cfg.timeout_cycles = 2_000_000;
+  burst = 2 * MSHRS + 16;
+  half = MSHRS / 2;
+
+  // Snoop targets in E, odd sets
+  for (int i = 0; i < 4 * burst; i++) targets.push_back(line_at(30 + i / 64, 2 * (i % 64) + 1));
+  foreach (targets[i]) load(0, addr_of(targets[i]), 1, d, st);
+
+  // Upgrade lines taken to S by a SnpShared, miss lines untouched, even sets
+  for (int i = 0; i < 4 * half; i++) begin
+    shared.push_back(line_at(40 + i / 64, 2 * (i % 64)));
+    misses.push_back(line_at(50 + i / 64, 2 * (i % 64)));
+  end
+  foreach (shared[i]) begin
+    hcmd_result_t res;
+    load(0, addr_of(shared[i]), 1, d, st);
+    probe(0, `JL2_SNP_SHARED, shared[i], res);
+    check(res.state == `JL2_ST_S, $sformatf("snoop_bound: line %0d left in state %0d", i, res.state
+          ));
+  end
+  wait_quiet();
+
+  stop = 0;
+  busy_max = 0;
+  probes = 0;
+  storms = 0;
+  upgrades = 0;
+  fills = 0;
+  sys_snp_max = 0;
+  sys_snp_count = 0;
+  sys_inst_max = 0;
+  installs = arb_installs[0];
+  passed = arb_aged_installs[0];
+  sys_mon_on = 1;
+  jl2_tb_top.u_home.grant_batch = 1 << 20;
+  fork
+    begin
+      for (int round = 0; round < 4; round++) begin
+        int open_q[$];
+        int snoop_q[$];
+        longint since;
+        for (int i = 0; i < half; i++) begin
+          int t;
+          nb_simple(0, `JL2_OP_PREFETCH_W, addr_of(shared[round*half+i]), t);
+          open_q.push_back(t);
+          nb_load(0, addr_of(misses[round*half+i]), 0, t);
+          open_q.push_back(t);
+        end
+        while (jl2_tb_top.u_home.grant_ready < MSHRS) wait_cycles(1);
+        for (int i = 0; i < burst; i++) begin
+          int t;
+          nb_probe(0, (i % 3 == 2) ? `JL2_SNP_INV : `JL2_SNP_SHARED, targets[round*burst+i], t);
+          snoop_q.push_back(t);
+          probes++;
+        end
+        wait_cycles(SNOOP_DEPTH + 4);
+        since = cycle;
+        jl2_tb_top.u_home.grant_release = 1'b1;
+        storms++;
+        foreach (open_q[i]) begin
+          core_result_t r;
+          wait_ticket(open_q[i], r);
+          check(r.status == `JL2_RSP_OKAY, "snoop_bound: storm request not OKAY");
+        end
+        while (snoop_q.size() != 0) begin
+          hcmd_result_t res;
+          home_wait(snoop_q.pop_front(), res);
+        end
+        for (int i = 0; i < half; i++) begin
+          upgrades += count_msgs(0, CH_HRSP, `JL2_SRSP_UPGGRANT, shared[round*half+i], since);
+          fills += count_msgs(0, CH_HDAT, -1, misses[round*half+i], since) / 2;
+        end
+      end
+      jl2_tb_top.u_home.grant_batch = 0;
+      stop = 1;
+    end
+    // MSHR occupancy from STATUS
+    begin
+      while (!stop) begin
+        bit [31:0] s;
+        bit err;
+        apb_read(0, `JL2_REG_STATUS, s, err);
+        if (int'(s[7:2]) > busy_max) busy_max = int'(s[7:2]);
+      end
+    end
+  join
+  sys_mon_on = 0;
+  wait_quiet();
+  installs = arb_installs[0] - installs;
+  passed   = arb_aged_installs[0] - passed;
+  $display("snoop_bound upgrade storm: %0d storms, %0d UpgradeGrants and %0d fills, %0d snoops",
+           storms, upgrades, fills, probes);
+  $display("snoop_bound upgrade storm: %0d installs, %0d past a waiting snoop, longest run %0d",
+           installs, passed, sys_inst_max);
+  $display("snoop service max %0d cycles over %0d snoops (%0d probes), MSHRs busy up to %0d",
+           sys_snp_max, sys_snp_count, probes, busy_max);
+  check(sys_snp_count > 0, "snoop_bound: no snoop measured");
+  check(storms == 4, "snoop_bound: upgrade storms missing");
+  check(upgrades == 4 * half && fills == 4 * half, "snoop_bound: storms not of upgrades and fills");
   check(busy_max == MSHRS, $sformatf("snoop_bound: only %0d of %0d MSHRs busy", busy_max, MSHRS));
   check(sys_snp_max <= 20, $sformatf("snoop_bound: %0d cycles, limit 20", sys_snp_max));
   sys_model_ok("snoop_bound");
@@ -899,6 +1039,7 @@ function automatic int sys_index(string name);
     "hit_rate": return 4;
     "snoop_bound": return 5;
     "snoop_bound+FILL_STORM": return 5;
+    "snoop_bound+UPGRADE_STORM": return 5;
     "sys_upgrade_race": return 8;
     "sys_snoop_victim": return 9;
     "sys_snoop_fill_window": return 10;
