@@ -1455,14 +1455,15 @@ tile_hit_pairs      Streams of 64-byte load hits, some 32-byte,    one (1 2)
                     lines. Pairs of 64-byte loads accepted in
                     consecutive cycles while the response port
                     stalls are counted and must occur (T1)
-tile_wb_both_beats  Partial stores to both beats of a line,        one (1 2)
-                    followed 0 to 8 cycles later by a 64-byte
-                    load of the line, by a miss that can only
-                    evict it, or by a SnpShared or SnpInv of it.
-                    The load data, the Writeback data and the
-                    snoop data hold both stores, and fill bursts
-                    to the same banks are let go just before some
-                    of the loads (T2)
+tile_wb_both_beats  Partial stores to both beats of a line and a   one (1 2)
+                    one-beat hit, then a 64-byte load of the line,
+                    a miss that can only evict it, or a SnpShared
+                    or SnpInv of it. A held fill to a set of the
+                    same parity is let go 0 to 3 cycles before
+                    the stores. The load data, the written back or
+                    kept line and the snoop data hold both stores,
+                    and each of the three readers must find both
+                    beats in the write buffer at least once (T2)
 tile_victim_stream  Every way of every set made dirty, then one    one (1)
                     64-byte load miss per line of the cache in
                     sequence. Memory holds every evicted line,
@@ -1476,9 +1477,11 @@ tile_victim_pull    Two dirty victims wait for WbAck. The snoop    one (1 2)
                     Writeback data are compared (T3)
 tile_snoop_slots    A snoop of an M line (snoop op) and a snoop of a one (1 2)
                     dirty victim (victim copy) sent -4 to 10 cycles
-                    apart. Both snoop data lines, the victim's
-                    memory and the M line after the snoop are
-                    compared (T4)
+                    apart, and 1 to 5 cycles apart again with the
+                    snoop kinds swapped. Both snoop data lines, the
+                    victim's memory and the M line after the snoop
+                    are compared, and both slots must be written in
+                    one cycle at least once (T4)
 plru_reset_victim   The victims of the first two evicting misses   one (1)
                     in every set after reset are the same in every
                     set, and no line leaves a set with a free way
@@ -1487,16 +1490,30 @@ snoop_bound         Snoop service under fill storms (below)        one (1), larg
 =================== ============================================== ========================
 
 A one-read tile can serve two beats of the write buffer in one cycle only
-when both are still held there. Drains take the bank write ports in every
-cycle in which no install writes the bank, and the pipeline forwards the
-two most recent pushes at P4, so in tile_wb_both_beats most rounds are
-served by forwarding. The fill bursts are meant to hold the drains back.
+when both are still held there. A store at P0 in cycle t is pushed at P5 in
+cycle t + 5, and a bank drains its oldest entry in every cycle from t + 6 in
+which no install writes the bank. A reader close behind the stores is
+served by the P4 forwarding of the two most recent merges. A reader at P0 in cycle r therefore finds both
+beats in the buffer only when the two stores were at P0 in cycles r − 4 and
+r − 3 and an install to a set of the same parity was at P0 in cycle r − 1.
+That install takes both write ports of the parity in the cycle in which the
+first store would drain. tile_wb_both_beats sends the stores, a one-beat hit
+and the reader back to back and lets a held fill go 0 to 3 cycles earlier.
+Installs go ahead of core requests at P0, so in one of the four releases the
+install lands between the hit and the reader. The snoop is sent with the
+stores and reaches P0 four cycles after the first store, just behind the
+install of the same release. The test reads the T2 count of
+``jl2_data_ctrl_chk`` before and after every round, and the snoop data of a
+round that reached the case must hold both stores.
 
-In tile_wb_both_beats the eviction rounds first fill the set, then hold
-the grants of WAYS − 1 misses to the set at the home, so that every way but
-the stored line's is reserved. The stores and one more miss follow, and that
-miss can only evict the stored line. A round in which the line left earlier
-is counted as not reached.
+In the eviction rounds of tile_wb_both_beats the set is filled first, and
+the grants of WAYS − 1 misses to the set are held at the home, so that every
+way but the stored line's is reserved. These held fills are let go and give
+the install, and the miss behind the stores can only evict the stored line.
+When the miss reaches P0 after the first held fill has retired, it can take
+that way instead. The stored line then stays in the cache and is loaded and
+compared. A round in which the line left before the stores is counted as not
+reached.
 
 The interface specification does not state which invalid way a miss takes
 or the victim of a set after reset. The architecture specification
@@ -1524,7 +1541,9 @@ no plusargs, so the test name ``snoop_bound+FILL_STORM`` selects the same
 mode.
 
 The tests printed the figures below with ``dv/tb/run_tests.sh build
-dv/tests/tiles.list`` on the RTL of commit d7e4256. The times are processor
+dv/tests/tiles.list`` on the RTL of commit d7e4256. tile_wb_both_beats and
+tile_snoop_slots were run again after their change, on the RTL of commit
+5b38002 with the build one lines of the list. The times are processor
 seconds of one run. Seeds 1 and 2 printed the same counts.
 
 =================== ====== ============================================================ ====== ======
@@ -1532,15 +1551,17 @@ Test                Build  Figures                                              
 =================== ====== ============================================================ ====== ======
 tile_hit_pairs      one    864 loads, 864 responses compared, 122 back-to-back 64-byte  0.3 s  pass
                            pairs, 25 of them with the response port stalled
-tile_wb_both_beats  one    48 rounds, 24 loads compared, 6 stored lines written back    0.9 s  pass
-                           and compared (0 not reached), 18 snoops with data, 18 of
-                           them after both stores
+tile_wb_both_beats  one    32 rounds, 16 loads compared, 6 stored lines written back    1.0 s  pass
+                           and 2 kept and compared (0 not reached), 8 snoops with data.
+                           T2 count 8: loads 4, evictions 2, snoops 2, each in the
+                           rounds with the fill let go 1 cycle before the stores
 tile_victim_stream  one    4096 dirty lines evicted and compared, 0 wrong, ReadShared   3.1 s  pass
                            in consecutive cycles 608 times, Writeback 555 times
 tile_victim_pull    one    15 offsets, snoop 8 cycles before to 6 cycles after the      0.8 s  pass
                            WbAck, 15 snoops with data, 30 lines compared
-tile_snoop_slots    one    15 offsets, victim snoop 4 cycles before to 10 cycles after  0.5 s  pass
-                           the snoop op, 30 snoops with data, 45 lines compared
+tile_snoop_slots    one    20 offsets, victim snoop 4 cycles before to 10 cycles after  1.2 s  pass
+                           the snoop op, 40 snoops with data, 60 lines compared. T4
+                           count 2, at offset 3 of each sweep
 plru_reset_victim   one    512 sets, 0 differ from set 0, 0 evictions from a set with a 14.4 s pass
                            free way
 snoop_bound         large  4 storms of 32 fills, 320 snoops in bursts of 80, service    1.4 s  pass

@@ -109,6 +109,15 @@ task automatic tl_push_out(line_t line, int first_tag);
   end
 endtask
 
+// Review case counts of the bound checkers of cache 0
+function automatic longint tl_both_beats_count();
+  return longint'(`JL2_TL_C0.u_dut.u_data_ctrl.u_data_ctrl_chk.both_beats_count);
+endfunction
+
+function automatic longint tl_slot_pair_count();
+  return `JL2_TL_C0.u_dut.u_snoop.u_snoop_chk.cover_two_writes;
+endfunction
+
 // Hold every grant at the home until the test lets them go
 task automatic tl_hold_grants();
   `JL2_TL_HOME.grant_reverse = 1'b0;
@@ -117,6 +126,13 @@ endtask
 
 task automatic tl_free_grants();
   `JL2_TL_HOME.grant_batch = 0;
+endtask
+
+// One 64-byte load miss whose grant waits at the home
+task automatic tl_hold_fill(line_t line, output int ticket);
+  tl_hold_grants();
+  nb_load(0, addr_of(line), 1'b1, ticket);
+  while (`JL2_TL_HOME.grant_ready < 1) wait_cycles(1);
 endtask
 
 // ============================================================================
@@ -197,78 +213,90 @@ endtask
 // ============================================================================
 // tile_wb_both_beats
 // ============================================================================
-// Partial stores to both beats of a line, then at once a 64-byte load, a
-// miss that must evict the line, or a snoop. The gap after the second store
-// is swept so that one round meets the write buffer with both beats held.
+// Partial stores to both beats of a line, a one-beat hit, and then a reader
+// of the whole line: a 64-byte load, a miss that can only evict the line, or
+// a snoop. A fill to a set of the same parity is let go just before, so that
+// its install reaches P0 between the hit and the reader. The install takes
+// the bank write ports in the cycle in which the first store would drain,
+// and the reader finds both beats in the write buffer. The release is swept
+// over four cycles.
 task automatic t_tile_wb_both_beats();
   int rounds;
   int loads_compared;
+  int load_reached;
   int evicted;
+  int kept;
   int not_reached;
+  int evict_reached;
   int snoops_data;
-  int snoops_after;
+  int snoop_reached;
+  longint load_count;
+  longint evict_count;
+  longint snoop_count;
   int base;
 
   tl_links_open();
   rounds = 0;
   loads_compared = 0;
+  load_reached = 0;
   evicted = 0;
+  kept = 0;
   not_reached = 0;
+  evict_reached = 0;
   snoops_data = 0;
-  snoops_after = 0;
+  snoop_reached = 0;
+  load_count = 0;
+  evict_count = 0;
+  snoop_count = 0;
 
-  // Load after the stores, with stores to other lines draining ahead, and
-  // from the second round on a burst of fills to the same banks let go
-  // just before
-  for (int gap = 0; gap < 6; gap++) begin
-    for (int rep = 0; rep < 4; rep++) begin
-      line_t l;
-      line_t other[4];
-      line_data_t expected;
-      line_data_t d;
+  // 64-byte load
+  for (int rep = 0; rep < 4; rep++) begin
+    for (int lead = 0; lead < 4; lead++) begin
+      line_t l, hit;
+      line_data_t expected, d;
       bit [2:0] st;
-      int t0, t1, t2, to[4];
-      int burst[$];
+      int set, first, fill, t0, t1, th, tl;
+      longint start_count;
       core_result_t r;
       beat_t data0, data1;
       bit [31:0] strb0, strb1;
-      l = line_at(60 + rep, 8 * gap + 2 * rep);
-      for (int k = 0; k < 4; k++) begin
-        other[k] = line_at(70 + k, 8 * gap + 2 * rep);
-        load(0, addr_of(other[k]), 1, d, st);
-      end
+      set   = 4 * (4 * rep + lead) + rep % 2;
+      first = (rep / 2 + lead) % 2;
+      l     = line_at(60, set);
+      hit   = line_at(61, set + 2);
       load(0, addr_of(l), 1, expected, st);
+      load(0, addr_of(hit), 1, d, st);
       data0 = rand_beat();
       data1 = rand_beat();
       strb0 = tl_strobe();
       strb1 = tl_strobe();
-      expected = put_beat(expected, 0, merge(expected[255:0], data0, strb0));
-      expected = put_beat(expected, 1, merge(expected[511:256], data1, strb1));
-      if (rep > 0) begin
-        tl_hold_grants();
-        for (int k = 0; k < (MSHRS < 16 ? MSHRS / 2 : 8); k++) begin
-          int h;
-          nb_load(0, addr_of(line_at(900 + rounds, 400 + 2 * k + int'(l % 2))), 1'b1, h);
-          burst.push_back(h);
-        end
-        while (`JL2_TL_HOME.grant_ready < burst.size()) wait_cycles(1);
-        `JL2_TL_HOME.grant_release = 1'b1;
-        wait_cycles(2 * rep);
-      end
-      for (int k = 0; k < 4; k++)
-      nb_store(0, addr_of(other[k], k % 2), rand_beat(), tl_strobe(), to[k]);
-      nb_store(0, addr_of(l, 0), data0, strb0, t0);
-      nb_store(0, addr_of(l, 1), data1, strb1, t1);
-      wait_cycles(gap);
-      nb_load(0, addr_of(l, rep % 2), 1'b1, t2);
-      wait_ticket(t2, r);
+      expected =
+          put_beat(expected, first, merge(beat_of(expected, addr_of(l, first)), data0, strb0));
+      expected = put_beat(expected, 1 - first,
+                          merge(beat_of(expected, addr_of(l, 1 - first)), data1, strb1));
+      tl_hold_fill(line_at(900 + rounds, set + SETS / 2), fill);
+
+      start_count = tl_both_beats_count();
+      `JL2_TL_HOME.grant_release = 1'b1;
+      wait_cycles(lead);
+      nb_store(0, addr_of(l, first), data0, strb0, t0);
+      nb_store(0, addr_of(l, 1 - first), data1, strb1, t1);
+      nb_load(0, addr_of(hit, rep % 2), 1'b0, th);
+      nb_load(0, addr_of(l, lead % 2), 1'b1, tl);
+      wait_ticket(tl, r);
       expect_ok(r.status, "tile_wb_both_beats load");
-      check_line(r.data, expected, $sformatf("tile_wb_both_beats load after stores, gap %0d", gap));
+      check_line(r.data, expected, $sformatf(
+                 "tile_wb_both_beats load of line 0x%0h, release %0d cycles ahead", l, lead));
       loads_compared++;
+      if (tl_both_beats_count() != start_count) load_reached++;
+      load_count += tl_both_beats_count() - start_count;
       wait_ticket(t0, r);
+      expect_ok(r.status, "tile_wb_both_beats store");
       wait_ticket(t1, r);
-      for (int k = 0; k < 4; k++) wait_ticket(to[k], r);
-      foreach (burst[i]) wait_ticket(burst[i], r);
+      expect_ok(r.status, "tile_wb_both_beats store");
+      wait_ticket(th, r);
+      wait_ticket(fill, r);
+      expect_ok(r.status, "tile_wb_both_beats fill");
       tl_free_grants();
       rounds++;
     end
@@ -276,127 +304,179 @@ task automatic t_tile_wb_both_beats();
   wait_quiet();
 
   // Eviction: every other way reserved by misses held at the home, so the
-  // next miss to the set must take the stored line
+  // miss behind the stores must take the stored line. The held fills go to
+  // the same set and block the drains.
   base = 200;
-  for (int gap = 0; gap < 6; gap++) begin
-    line_t l;
-    int set;
-    line_data_t expected;
-    line_data_t d;
-    bit [2:0] st;
-    int held[$];
-    int t0, t1, t2;
-    longint since;
-    core_result_t r;
-    beat_t data0, data1;
-    bit [31:0] strb0, strb1;
-    set = 100 + 3 * gap;
-    l   = line_at(base, set);
-    for (int t = 1; t < WAYS; t++) load(0, addr_of(line_at(base + t, set)), 1, d, st);
-    load(0, addr_of(l), 1, expected, st);
-    wait_quiet();
-    since = cycle;
-    tl_hold_grants();
-    for (int t = 0; t < WAYS - 1; t++) begin
-      int h;
-      nb_load(0, addr_of(line_at(base + WAYS + t, set)), 1'b1, h);
-      held.push_back(h);
+  for (int rep = 0; rep < 2; rep++) begin
+    for (int lead = 0; lead < 4; lead++) begin
+      line_t l, hit;
+      line_data_t expected, d;
+      bit [2:0] st;
+      int set, first, t0, t1, th, tm;
+      int held[$];
+      longint since, start_count;
+      core_result_t r;
+      beat_t data0, data1;
+      bit [31:0] strb0, strb1;
+      start_count = 0;
+      set         = 100 + 4 * (4 * rep + lead) + rep;
+      first       = (rep + lead) % 2;
+      l           = line_at(base, set);
+      hit         = line_at(base, set + 2);
+      for (int t = 1; t < WAYS; t++) load(0, addr_of(line_at(base + t, set)), 1, d, st);
+      load(0, addr_of(hit), 1, d, st);
+      load(0, addr_of(l), 1, expected, st);
+      wait_quiet();
+      since = cycle;
+      tl_hold_grants();
+      for (int t = 0; t < WAYS - 1; t++) begin
+        int h;
+        nb_load(0, addr_of(line_at(base + WAYS + t, set)), 1'b1, h);
+        held.push_back(h);
+      end
+      while (`JL2_TL_HOME.grant_ready < WAYS - 1) wait_cycles(1);
+
+      // Clean victims leave before the miss needs a victim slot
+      wait_cycles(2 * cfg.home_latency);
+      if (tl_evictions(l, since) != 0) begin
+        not_reached++;
+        tl_free_grants();
+      end else begin
+        data0 = rand_beat();
+        data1 = rand_beat();
+        strb0 = tl_strobe();
+        strb1 = tl_strobe();
+        expected =
+            put_beat(expected, first, merge(beat_of(expected, addr_of(l, first)), data0, strb0));
+        expected = put_beat(expected, 1 - first,
+                            merge(beat_of(expected, addr_of(l, 1 - first)), data1, strb1));
+        start_count = tl_both_beats_count();
+        `JL2_TL_HOME.grant_release = 1'b1;
+        wait_cycles(lead);
+        nb_store(0, addr_of(l, first), data0, strb0, t0);
+        nb_store(0, addr_of(l, 1 - first), data1, strb1, t1);
+        nb_load(0, addr_of(hit, rep), 1'b0, th);
+        nb_load(0, addr_of(line_at(base + 2 * WAYS - 1, set)), 1'b1, tm);
+        held.push_back(tm);
+        wait_ticket(t0, r);
+        expect_ok(r.status, "tile_wb_both_beats store");
+        wait_ticket(t1, r);
+        expect_ok(r.status, "tile_wb_both_beats store");
+        wait_ticket(th, r);
+        wait_cycles(20);
+        tl_free_grants();
+      end
+      foreach (held[i]) begin
+        wait_ticket(held[i], r);
+        expect_ok(r.status, "tile_wb_both_beats held miss");
+      end
+      wait_quiet();
+      if (held.size() == WAYS) begin
+        if (tl_both_beats_count() != start_count) evict_reached++;
+        evict_count += tl_both_beats_count() - start_count;
+        if (count_msgs(0, CH_REQ, `JL2_REQ_WB, l, since) != 0) begin
+          evicted++;
+          check_line(
+              mem_read(l), expected, $sformatf(
+              "tile_wb_both_beats Writeback data of line 0x%0h, release %0d cycles ahead", l, lead
+              ));
+        end else begin
+          // The miss came after a held fill had retired and took its way
+          kept++;
+          load(0, addr_of(l), 1, d, st);
+          expect_ok(st, "tile_wb_both_beats load of a stored line not evicted");
+          check_line(d, expected, $sformatf(
+                     "tile_wb_both_beats stored line 0x%0h kept, release %0d cycles ahead", l, lead
+                     ));
+        end
+      end
+      base += 3 * WAYS;
+      rounds++;
     end
-    while (count_msgs(
-        0, CH_REQ, `JL2_REQ_RS, line_at(base + 2 * WAYS - 2, set), since
-    ) == 0)
-    wait_cycles(1);
-    wait_cycles(4);
-    if (tl_evictions(l, since) != 0) begin
-      not_reached++;
-      tl_free_grants();
-    end else begin
-      data0 = rand_beat();
-      data1 = rand_beat();
-      strb0 = tl_strobe();
-      strb1 = tl_strobe();
-      expected = put_beat(expected, 0, merge(expected[255:0], data0, strb0));
-      expected = put_beat(expected, 1, merge(expected[511:256], data1, strb1));
-      nb_store(0, addr_of(l, 0), data0, strb0, t0);
-      nb_store(0, addr_of(l, 1), data1, strb1, t1);
-      wait_cycles(gap);
-      nb_load(0, addr_of(line_at(base + 2 * WAYS - 1, set)), 1'b1, t2);
-      held.push_back(t2);
-      wait_cycles(30);
-      tl_free_grants();
-      wait_ticket(t0, r);
-      expect_ok(r.status, "tile_wb_both_beats store beat 0");
-      wait_ticket(t1, r);
-      expect_ok(r.status, "tile_wb_both_beats store beat 1");
-    end
-    foreach (held[i]) begin
-      wait_ticket(held[i], r);
-      expect_ok(r.status, "tile_wb_both_beats held miss");
-    end
-    wait_quiet();
-    if (count_msgs(0, CH_REQ, `JL2_REQ_WB, l, since) != 0) begin
-      evicted++;
-      check_line(mem_read(l), expected, $sformatf(
-                 "tile_wb_both_beats Writeback data after stores, gap %0d", gap));
-    end else if (held.size() == WAYS) begin
-      tb_error($sformatf("tile_wb_both_beats: stored line 0x%0h not written back, gap %0d", l, gap
-               ));
-    end
-    base += 3 * WAYS;
-    rounds++;
   end
 
-  // Snoop op after the stores
-  for (int gap = 0; gap < 9; gap++) begin
-    for (int op = 0; op < 2; op++) begin
-      line_t l;
-      line_data_t old, half, expected;
-      line_data_t d;
+  // Snoop op, sent with the stores
+  for (int rep = 0; rep < 2; rep++) begin
+    for (int lead = 0; lead < 4; lead++) begin
+      line_t l, hit;
+      line_data_t old, half, expected, d;
       bit [2:0] st;
-      int t0, t1, pt;
+      int set, first, fill, t0, t1, th0, th1, pt;
+      longint start_count;
       core_result_t r;
       hcmd_result_t p;
       beat_t data0, data1;
       bit [31:0] strb0, strb1;
-      l = line_at(80 + op, 300 + 2 * gap);
+      bit reached;
+      set   = 300 + 4 * (4 * rep + lead) + rep;
+      first = (rep + lead + 1) % 2;
+      l     = line_at(80, set);
+      hit   = line_at(81, set + 2);
       load(0, addr_of(l), 1, old, st);
+      load(0, addr_of(hit), 1, d, st);
       data0 = rand_beat();
       data1 = rand_beat();
       strb0 = tl_strobe();
       strb1 = tl_strobe();
-      half = put_beat(old, 0, merge(old[255:0], data0, strb0));
-      expected = put_beat(half, 1, merge(half[511:256], data1, strb1));
-      nb_store(0, addr_of(l, 0), data0, strb0, t0);
-      nb_store(0, addr_of(l, 1), data1, strb1, t1);
-      wait_cycles(gap);
-      nb_probe(0, op ? `JL2_SNP_INV : `JL2_SNP_SHARED, l, pt);
+      half = put_beat(old, first, merge(beat_of(old, addr_of(l, first)), data0, strb0));
+      expected =
+          put_beat(half, 1 - first, merge(beat_of(half, addr_of(l, 1 - first)), data1, strb1));
+      tl_hold_fill(line_at(950 + rounds, set + SETS / 2), fill);
+
+      start_count = tl_both_beats_count();
+      `JL2_TL_HOME.grant_release = 1'b1;
+      wait_cycles(lead);
+      nb_store(0, addr_of(l, first), data0, strb0, t0);
+      nb_store(0, addr_of(l, 1 - first), data1, strb1, t1);
+      nb_load(0, addr_of(hit, 0), 1'b0, th0);
+      nb_load(0, addr_of(hit, 1), 1'b0, th1);
+      nb_probe(0, rep ? `JL2_SNP_INV : `JL2_SNP_SHARED, l, pt);
       home_wait(pt, p);
+      tl_free_grants();
       wait_ticket(t0, r);
-      expect_ok(r.status, "tile_wb_both_beats store beat 0");
+      expect_ok(r.status, "tile_wb_both_beats store");
       wait_ticket(t1, r);
-      expect_ok(r.status, "tile_wb_both_beats store beat 1");
+      expect_ok(r.status, "tile_wb_both_beats store");
+      wait_ticket(th0, r);
+      wait_ticket(th1, r);
+      wait_ticket(fill, r);
+      reached = tl_both_beats_count() != start_count;
+      if (reached) snoop_reached++;
+      snoop_count += tl_both_beats_count() - start_count;
+
+      // A snoop that read both beats from the buffer must hold both stores
+      check(p.data, $sformatf("tile_wb_both_beats: snoop of stored line 0x%0h gave no data", l));
       if (p.data) begin
         snoops_data++;
-        check(
-            p.snoop_data == expected || p.snoop_data == half || p.snoop_data == old, $sformatf(
-            "tile_wb_both_beats snoop data of line 0x%0h is no state of the stores, gap %0d", l, gap
-            ));
-        if (p.snoop_data == expected) snoops_after++;
+        if (reached)
+          check_line(
+              p.snoop_data, expected, $sformatf(
+              "tile_wb_both_beats snoop data of line 0x%0h, release %0d cycles ahead", l, lead));
+        else
+          check(p.snoop_data == expected || p.snoop_data == half || p.snoop_data == old, $sformatf(
+                "tile_wb_both_beats snoop data of line 0x%0h is no state of the stores", l));
       end
       wait_quiet();
       load(0, addr_of(l), 1, d, st);
       expect_ok(st, "tile_wb_both_beats load after the snoop");
-      check_line(d, expected, $sformatf("tile_wb_both_beats line after the snoop, gap %0d", gap));
+      check_line(d, expected, $sformatf("tile_wb_both_beats line 0x%0h after the snoop", l));
       rounds++;
     end
   end
   wait_quiet();
 
   $display(
-      "tile_wb_both_beats: %0d rounds, %0d loads compared, %0d stored lines written back and compared (%0d rounds not reached), %0d snoops with data, %0d of them after both stores",
-      rounds, loads_compared, evicted, not_reached, snoops_data, snoops_after);
+      "tile_wb_both_beats: %0d rounds, %0d loads compared, %0d stored lines written back and compared, %0d kept and compared (%0d rounds not reached), %0d snoops with data",
+      rounds, loads_compared, evicted, kept, not_reached, snoops_data);
+  $display(
+      "tile_wb_both_beats: cover T2 %0d (64-byte load %0d in %0d rounds, eviction %0d in %0d rounds, snoop %0d in %0d rounds)",
+      load_count + evict_count + snoop_count, load_count, load_reached, evict_count, evict_reached,
+      snoop_count, snoop_reached);
+  check(load_reached > 0,
+        "tile_wb_both_beats: no 64-byte load found both beats in the write buffer");
   check(evicted > 0, "tile_wb_both_beats: no stored line was evicted");
-  check(snoops_after > 0, "tile_wb_both_beats: no snoop read both stored beats");
+  check(evict_reached > 0, "tile_wb_both_beats: no eviction found both beats in the write buffer");
+  check(snoop_reached > 0, "tile_wb_both_beats: no snoop found both beats in the write buffer");
   tl_model_ok("tile_wb_both_beats");
 endtask
 
@@ -562,7 +642,8 @@ endtask
 // ============================================================================
 // A snoop op on an M line and a snoop of a dirty victim, sent at offsets
 // swept across each other, so that one offset writes both snoop data slots
-// in the same cycle.
+// in the same cycle. The offsets near the crossing are run again with the
+// snoop kinds swapped.
 task automatic t_tile_snoop_slots();
   int rounds;
   int snoops_data;
@@ -570,6 +651,8 @@ task automatic t_tile_snoop_slots();
   int base;
   int gap_min;
   int gap_max;
+  longint slot_pairs;
+  string met[2];
 
   tl_links_open();
   rounds = 0;
@@ -577,72 +660,86 @@ task automatic t_tile_snoop_slots();
   compared = 0;
   gap_min = 1 << 30;
   gap_max = -(1 << 30);
+  slot_pairs = 0;
+  met = '{"", ""};
   base = 600;
-  for (int offset = -4; offset <= 10; offset++) begin
-    line_t a, v;
-    line_data_t va, vv;
-    line_data_t d;
-    bit [2:0] st;
-    int pa, pv;
-    hcmd_result_t ra, rv;
-    longint since;
-    a  = line_at(base, 2 * (offset + 4) + 1);
-    v  = line_at(base + 1, 2 * (offset + 4) + 65);
-    va = {rand_beat(), rand_beat()};
-    vv = {rand_beat(), rand_beat()};
-    store_line(0, a, va);
-    store_line(0, v, vv);
-    tl_watch_lines(a, v);
-    since = cycle;
-    cfg.home_hold_wb = 1;
-    tl_push_out(v, base + 2);
-    wait_cycles(10);
-    check(count_msgs(0, CH_REQ, `JL2_REQ_WB, v, since) == 1,
-          "tile_snoop_slots: the victim must be waiting for WbAck");
+  for (int pass = 0; pass < 2; pass++)
+    for (int offset = pass ? 1 : -4; offset <= (pass ? 5 : 10); offset++) begin
+      line_t a, v;
+      line_data_t va, vv;
+      line_data_t d;
+      bit [2:0] st;
+      bit kind_a, kind_v;
+      int pa, pv;
+      hcmd_result_t ra, rv;
+      longint since, start_count;
+      a = line_at(base, 2 * (offset + 4) + 128 * pass + 1);
+      v = line_at(base + 1, 2 * (offset + 4) + 128 * pass + 65);
+      kind_a = (offset % 2 != 0) ^ pass[0];
+      kind_v = (offset % 3 != 0) ^ pass[0];
+      va = {rand_beat(), rand_beat()};
+      vv = {rand_beat(), rand_beat()};
+      store_line(0, a, va);
+      store_line(0, v, vv);
+      tl_watch_lines(a, v);
+      since = cycle;
+      cfg.home_hold_wb = 1;
+      tl_push_out(v, base + 2);
+      wait_cycles(10);
+      check(count_msgs(0, CH_REQ, `JL2_REQ_WB, v, since) == 1,
+            "tile_snoop_slots: the victim must be waiting for WbAck");
 
-    if (offset >= 0) begin
-      nb_probe(0, (offset % 2 != 0) ? `JL2_SNP_INV : `JL2_SNP_SHARED, a, pa);
-      wait_cycles(offset);
-      nb_probe(0, (offset % 3 != 0) ? `JL2_SNP_INV : `JL2_SNP_SHARED, v, pv);
-    end else begin
-      nb_probe(0, (offset % 3 != 0) ? `JL2_SNP_INV : `JL2_SNP_SHARED, v, pv);
-      wait_cycles(-offset);
-      nb_probe(0, (offset % 2 != 0) ? `JL2_SNP_INV : `JL2_SNP_SHARED, a, pa);
-    end
-    home_wait(pa, ra);
-    home_wait(pv, rv);
-    cfg.home_hold_wb = 0;
-    wait_quiet();
-    if (tl_snp_at[0] >= 0 && tl_snp_at[1] >= 0) begin
-      if (int'(tl_snp_at[1] - tl_snp_at[0]) < gap_min) gap_min = int'(tl_snp_at[1] - tl_snp_at[0]);
-      if (int'(tl_snp_at[1] - tl_snp_at[0]) > gap_max) gap_max = int'(tl_snp_at[1] - tl_snp_at[0]);
-    end
+      start_count = tl_slot_pair_count();
+      if (offset >= 0) begin
+        nb_probe(0, kind_a ? `JL2_SNP_INV : `JL2_SNP_SHARED, a, pa);
+        wait_cycles(offset);
+        nb_probe(0, kind_v ? `JL2_SNP_INV : `JL2_SNP_SHARED, v, pv);
+      end else begin
+        nb_probe(0, kind_v ? `JL2_SNP_INV : `JL2_SNP_SHARED, v, pv);
+        wait_cycles(-offset);
+        nb_probe(0, kind_a ? `JL2_SNP_INV : `JL2_SNP_SHARED, a, pa);
+      end
+      home_wait(pa, ra);
+      home_wait(pv, rv);
+      cfg.home_hold_wb = 0;
+      wait_quiet();
+      if (tl_slot_pair_count() != start_count) met[pass] = {met[pass], $sformatf(" %0d", offset)};
+      slot_pairs += tl_slot_pair_count() - start_count;
+      if (tl_snp_at[0] >= 0 && tl_snp_at[1] >= 0) begin
+        if (int'(tl_snp_at[1] - tl_snp_at[0]) < gap_min)
+          gap_min = int'(tl_snp_at[1] - tl_snp_at[0]);
+        if (int'(tl_snp_at[1] - tl_snp_at[0]) > gap_max)
+          gap_max = int'(tl_snp_at[1] - tl_snp_at[0]);
+      end
 
-    check(ra.data && rv.data, $sformatf("tile_snoop_slots: snoop without data, offset %0d", offset
-          ));
-    if (ra.data) begin
-      snoops_data++;
-      check_line(ra.snoop_data, va, $sformatf("tile_snoop_slots snoop op data, offset %0d", offset
-                 ));
+      check(ra.data && rv.data, $sformatf("tile_snoop_slots: snoop without data, offset %0d", offset
+            ));
+      if (ra.data) begin
+        snoops_data++;
+        check_line(ra.snoop_data, va, $sformatf("tile_snoop_slots snoop op data, offset %0d", offset
+                   ));
+      end
+      if (rv.data) begin
+        snoops_data++;
+        check_line(rv.snoop_data, vv, $sformatf(
+                   "tile_snoop_slots victim snoop data, offset %0d", offset));
+      end
+      check_line(mem_read(v), vv, $sformatf(
+                 "tile_snoop_slots memory of the victim, offset %0d", offset));
+      load(0, addr_of(a), 1, d, st);
+      expect_ok(st, "tile_snoop_slots load after the snoop");
+      check_line(d, va, $sformatf("tile_snoop_slots line after the snoop op, offset %0d", offset));
+      compared += 3;
+      base += WAYS + 4;
+      rounds++;
     end
-    if (rv.data) begin
-      snoops_data++;
-      check_line(rv.snoop_data, vv, $sformatf(
-                 "tile_snoop_slots victim snoop data, offset %0d", offset));
-    end
-    check_line(mem_read(v), vv, $sformatf(
-               "tile_snoop_slots memory of the victim, offset %0d", offset));
-    load(0, addr_of(a), 1, d, st);
-    expect_ok(st, "tile_snoop_slots load after the snoop");
-    check_line(d, va, $sformatf("tile_snoop_slots line after the snoop op, offset %0d", offset));
-    compared += 3;
-    base += WAYS + 4;
-    rounds++;
-  end
   $display(
       "tile_snoop_slots: %0d offsets swept, victim snoop %0d to %0d cycles after the snoop of the M line, %0d snoops with data, %0d lines compared",
       rounds, gap_min, gap_max, snoops_data, compared);
+  $display("tile_snoop_slots: cover T4 %0d, at offsets%s of the first sweep and%s of the second",
+           slot_pairs, met[0], met[1]);
   check(gap_min < 0 && gap_max > 0, "tile_snoop_slots: the sweep did not cross the two snoops");
+  check(slot_pairs > 0, "tile_snoop_slots: no cycle wrote both snoop data slots");
   tl_model_ok("tile_snoop_slots");
 endtask
 
