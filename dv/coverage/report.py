@@ -79,7 +79,7 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--dat', required=True)
-    parser.add_argument('--target', type=float, default=90.0)
+    parser.add_argument('--target', type=float)
     parser.add_argument('--detail', required=True)
     args = parser.parse_args()
 
@@ -132,13 +132,17 @@ def main():
 
     line_pct = percent(line_hit, line_total)
     branch_pct = percent(branch_hit, branch_total)
-    print(f'RTL lines     {line_hit:6} of {line_total:6}  {line_pct:5.1f}%  (target {args.target:.0f}%)')
-    print(f'RTL branches  {branch_hit:6} of {branch_total:6}  {branch_pct:5.1f}%  (target {args.target:.0f}%)')
+    goal = f'  (target {args.target:.0f}%)' if args.target is not None else ''
+    print(f'RTL lines     {line_hit:6} of {line_total:6}  {line_pct:5.1f}%{goal}')
+    print(f'RTL branches  {branch_hit:6} of {branch_total:6}  {branch_pct:5.1f}%{goal}')
     print(f'cover points  {len(hit_points):6} hit, {len(missed_points)} missed')
     for name in missed_points:
         print(f'  missed {name}')
     print(f'details in {args.detail}')
 
+    # A build reported alone has no target
+    if args.target is None:
+        return
     if line_pct < args.target or branch_pct < args.target:
         print('coverage: below target')
         sys.exit(1)

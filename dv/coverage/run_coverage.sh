@@ -81,5 +81,13 @@ verilator_coverage --write "$build/merged.dat" "$out"/dat/*.dat || { echo "cover
 rm -rf "$build/annotate"
 verilator_coverage --annotate "$build/annotate" --annotate-min 1 "$build/merged.dat" > /dev/null 2>&1
 
+# Figures of each build alone, then of all builds against the target
+for cfg in $configs; do
+  verilator_coverage --write "$build/merged.$cfg.dat" "$out"/dat/"$cfg".*.dat ||
+    { echo "coverage: merge of $cfg FAILED"; exit 1; }
+  echo "build $cfg"
+  dv/coverage/report.py --dat "$build/merged.$cfg.dat" --detail "$build/report.$cfg.txt" || exit 1
+done
+echo "all builds"
 exec dv/coverage/report.py --dat "$build/merged.dat" \
   --target "$target" --detail "$build/report.txt"
