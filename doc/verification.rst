@@ -1533,12 +1533,14 @@ sends a burst of 2 × MSHRS + 16 probes to E lines, and after SNOOP_DEPTH +
 4 cycles the home lets the grants go together. The UpgradeGrants carry no
 data and follow each other on the response link, while the fills take two
 beats each on the data link. For the first MSHRS / 2 cycles installs
-therefore become ready at up to 1.5 per cycle, a backlog builds up at P0,
-and installs could take every P0 slot for about MSHRS cycles. The snoop
-ops must still be answered within the bound of 20 cycles. Four storms are
-run. The test prints the UpgradeGrants and fills received in the storms,
-the installs granted at P0, how many of them were granted while a snoop op
-waited, and the longest run of install grants in consecutive cycles.
+therefore become ready at up to 1.5 per cycle and a backlog builds up at
+P0. Installs that always went first would take most P0 slots for the
+length of the storm, and the queued snoop ops would each wait behind
+them. The snoop ops must still be answered within the bound of 20
+cycles. Four storms are run. The test prints the UpgradeGrants and fills
+received in the storms, the installs granted at P0, how many of them were
+granted while a snoop op waited, and the longest run of install grants in
+consecutive cycles.
 
 The tests printed the figures below with ``dv/tb/run_tests.sh build
 dv/tests/tiles.list`` on the RTL of commit d7e4256. The times are processor
@@ -1607,6 +1609,24 @@ also with fill bursts to the same banks let go 2 to 6 cycles before the
 stores. A stimulus that holds the drains back across a read is not known
 yet.
 
+The mode ``+UPGRADE_STORM`` of snoop_bound printed the figures below with
+``dv/tb/run_tests.sh build dv/tests/snoop_storm.list`` on the RTL of this
+release. The time is processor seconds of one run.
+
+=================== ====== ====================================================== ====== ======
+Test                Build  Figures                                                Time   Result
+=================== ====== ====================================================== ====== ======
+snoop_bound         large  4 storms, 64 UpgradeGrants and 64 fills, 320 snoops    4.8 s  pass
+``+UPGRADE_STORM``         in bursts of 80, service 9 cycles at most, 128
+                           installs, 24 of them granted while a snoop op
+                           waited, longest run of install grants 6 cycles, 32
+                           of 32 MSHRs busy
+=================== ====== ====================================================== ====== ======
+
+The logic that this mode targets is the P0 arbiter. With mutant row 96
+applied, which lets every install win P0 over a waiting snoop op, the mode
+fails with a largest service time of 34 cycles (section 11.5).
+
 9 Cover points
 ==============
 
@@ -1662,58 +1682,58 @@ The make targets are listed below. The CI script (``.ci/run``) runs ``make
 lint``, ``make test``, ``make elab`` and ``make mutants`` from a clean clone
 and prints the time each one took. The Murphi models run outside CI.
 
-================== ============================================================
-Target             Runs
-================== ============================================================
-``make lint``      Verilator ``--lint-only -Wall`` and slang on the builds
-                   default, small, large, layout and formal
-``make test``      Builds all testbench configurations with Verilator
-                   (assertions on, random initial values) and runs each entry
-                   of the test lists with its seeds. Lists named
-                   ``*_long.list`` are left out. Known failures are listed in
-                   ``dv/tests/known_failures.txt``
-``make elab``      Yosys reads the default and formal builds and fails on any
-                   latch, combinational loop, undriven or multiply driven net
-``make mutants``   Applies each row of ``dv/mutants/mutants.tsv`` to a copy of
-                   the tree and runs its test (section 11.5). Fails when a row
-                   differs from its recorded result
-``make model``     The four Murphi runs of section 5 with rumur, outside CI.
-                   ``make model-full`` runs the protocol model with every
-                   feature on (section 5)
-``make formal``    The induction and pdr jobs of each property of section 6
-                   side by side, then the BMC, cover and home-rule jobs,
-                   outside CI, then one result line per property. Fails unless
-                   every property is proved. ``make formal-book`` runs the two
-                   jobs of section 11.5.1 one after another
-``make coverage``  The test lists of ``make test`` on coverage builds (line,
-                   branch and covergroup points), outside CI. It prints the RTL
-                   line and branch figures and the cover points hit and missed,
-                   writes the details to ``build/cov/report.txt``, and fails
-                   below 90% of RTL lines or branches or when a run leaves no
-                   data. A listed known failure that leaves no data is named
-                   and left out of the figures. COV_JOBS (3) bounds the
-                   parallel jobs and COV_CONFIGS limits the runs to the named
-                   builds
-``make regress``   Builds the configurations named in ``dv/tests/*_long.list``
-                   and runs their seeds, three at a time (REGRESS_JOBS),
-                   outside CI. The results go to ``build/regress``
-``make gls``       The reset and read tests of ``dv/gls`` on the layout
-                   netlist of ``make synth`` in Icarus, outside CI
-                   (section 11.6)
-``make eqy``       Proves a planted control different, then applies each
-                   mutant row of ``dv/formal/eqy/rows.list`` to a copy of the
-                   RTL and proves its unit equivalent to the unit of the
-                   sources with eqy (sby strategy), at the parameters of
-                   every shipped build, outside CI. Fails unless the control
-                   fails and every proof passes
-``make miter``     Reset-convergence proofs of the mutant rows of
-                   ``dv/formal/miter/rows.list`` (section 11.5), outside CI.
-                   Fails unless every row is proved and every control line
-                   is told apart
-``make            Victim proofs of row 26 on ``jl2_plru`` (section 11.5),
-miter-plru``       outside CI. Fails unless every proof passes and every
-                   control job fails
-================== ============================================================
+=================== ============================================================
+Target              Runs
+=================== ============================================================
+``make lint``       Verilator ``--lint-only -Wall`` and slang on the builds
+                    default, small, large, layout and formal
+``make test``       Builds all testbench configurations with Verilator
+                    (assertions on, random initial values) and runs each entry
+                    of the test lists with its seeds. Lists named
+                    ``*_long.list`` are left out. Known failures are listed in
+                    ``dv/tests/known_failures.txt``
+``make elab``       Yosys reads the default and formal builds and fails on any
+                    latch, combinational loop, undriven or multiply driven net
+``make mutants``    Applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+                    the tree and runs its test (section 11.5). Fails when a row
+                    differs from its recorded result
+``make model``      The four Murphi runs of section 5 with rumur, outside CI.
+                    ``make model-full`` runs the protocol model with every
+                    feature on (section 5)
+``make formal``     The induction and pdr jobs of each property of section 6
+                    side by side, then the BMC, cover and home-rule jobs,
+                    outside CI, then one result line per property. Fails unless
+                    every property is proved. ``make formal-book`` runs the two
+                    jobs of section 11.5.1 one after another
+``make coverage``   The test lists of ``make test`` on coverage builds (line,
+                    branch and covergroup points), outside CI. It prints the RTL
+                    line and branch figures and the cover points hit and missed,
+                    writes the details to ``build/cov/report.txt``, and fails
+                    below 90% of RTL lines or branches or when a run leaves no
+                    data. A listed known failure that leaves no data is named
+                    and left out of the figures. COV_JOBS (3) bounds the
+                    parallel jobs and COV_CONFIGS limits the runs to the named
+                    builds
+``make regress``    Builds the configurations named in ``dv/tests/*_long.list``
+                    and runs their seeds, three at a time (REGRESS_JOBS),
+                    outside CI. The results go to ``build/regress``
+``make gls``        The reset and read tests of ``dv/gls`` on the layout
+                    netlist of ``make synth`` in Icarus, outside CI
+                    (section 11.6)
+``make eqy``        Proves a planted control different, then applies each
+                    mutant row of ``dv/formal/eqy/rows.list`` to a copy of the
+                    RTL and proves its unit equivalent to the unit of the
+                    sources with eqy (sby strategy), at the parameters of
+                    every shipped build, outside CI. Fails unless the control
+                    fails and every proof passes
+``make miter``      Reset-convergence proofs of the mutant rows of
+                    ``dv/formal/miter/rows.list`` (section 11.5), outside CI.
+                    Fails unless every row is proved and every control line
+                    is told apart
+``make miter-plru`` Victim proofs of row 26 on ``jl2_plru`` (section 11.5),
+                    outside CI. Fails unless every proof passes and every
+                    control job fails
+=================== ============================================================
 
 The test lists are read by ``dv/tb/run_tests.sh`` and run as listed below.
 
@@ -2235,8 +2255,26 @@ from 6 cycles before the WbAck reached the cache to the cycle it did.
 lr_hold_expire sees no CompAck of its line within 400 cycles of the fill,
 and maint_pinned reports "2 requests while the CLEAN data is pinned" in its
 round of a CLEAN after a store. Row 93 fails lr_hold_expire with the
-CompAck 9 cycles after the fill, against 64 to 88. Rows 47, 92 and 96
-survive (see the survivors below).
+CompAck 9 cycles after the fill, against 64 to 88. Rows 47 and 92 survive
+(see the survivors below).
+
+Row 96 survived snoop_bound on large, where the largest service time rose
+from 9 to 14 cycles, and the mode ``+FILL_STORM``, where it rose from 9 to
+15 cycles. While grant data streams in, an install is ready at most every
+other cycle, so with the row a snoop op loses at most one slot in two. A
+backlog of installs builds up when UpgradeGrants, which carry no data,
+arrive on the response link beside the fills. The mode ``+UPGRADE_STORM``
+(section 8.2) does this with half of the MSHRs of large holding Upgrades,
+and the row now names ``large/snoop_bound+UPGRADE_STORM``. With the row
+applied, ``jl2_snoop_chk`` stops the run at the service bound
+(``a_service``). Run again with ``+verilator+error+limit+100000``, the test
+reports a largest service time of 34 cycles over 320 snoops against the
+limit of 20, with 120 of the 128 installs granted while a snoop op waited
+(24 of 128 on the unchanged design, 9 cycles at most). The copy was built
+by hand from the C++ that Verilator wrote for it, compiled at -O0 to save
+time, and run with the arguments of ``dv/mutants/run.sh``. The script
+itself was not run to its end on this row, because its build of the copy
+with one job would not have finished in the time of this change.
 
 Row 100 turns every valid victim entry that a SnpShared hits into O, clean
 ones included (review row R11). It was run on its own with the steps of
@@ -2264,6 +2302,9 @@ Equivalent 2     23, 24
 Survived   4     26, 47, 92, 96
 Gone       4     3, 14, 39, 40
 ========== ===== ===================================================================
+
+Row 96, a survivor of that run, has since been pointed at the mode
+``+UPGRADE_STORM`` of snoop_bound and is killed by it (above).
 
 The area work on ``jl2_req_pipe`` (section 8 of the synthesis and layout
 document) removed the lines of rows 23 (section 11.5.1) and 97, the
@@ -2391,25 +2432,6 @@ Row    Reason it survives
        killed by maint_pinned_miss (row 91) and maint_pinned_install
        (row 95), and row 97, which breaks the pin itself, is killed by
        maint_pinned.
-96     Every install wins P0 over a waiting snoop op. On large the largest
-       service time of snoop_bound rises from 9 to 14 cycles and that of
-       install_age is 10 cycles, both within the bound of 20. Grant data
-       arrives at one beat per cycle and two beats per line, so fills
-       reach the cache at most one line every other cycle, and a snoop op
-       waits behind a short run of installs. The mode ``+FILL_STORM`` of
-       snoop_bound (section 8.2) sends every MSHR's fill back to back
-       while the snoop queue is kept full, so that installs and snoop ops
-       meet at P0 for the whole storm. The row survives that mode too
-       (test ``large/snoop_bound+FILL_STORM``): the largest service time
-       rises from 9 to 15 cycles over 320 snoops in 4 storms of 32 fills.
-       It was run with the steps and arguments of ``dv/mutants/run.sh`` on
-       a copy built by hand, because the script builds its copy with one
-       job. While grant data streams in, an install is ready at most every
-       other cycle, so with the row a snoop op loses at most one slot in
-       two. Installs could win several slots in a row only from a backlog
-       built while something other than snoop ops held them back (the
-       write-buffer hold, or response slots under core response stalls),
-       which this mode does not create. That stimulus has not been tried.
 ====== ======================================================================
 
 11.5.1 CLEAN flag of row 23
