@@ -2201,8 +2201,10 @@ Every source is read with ``FORMAL`` defined, which leaves out the random
 power-up rows that the register-file model draws in an initial block, so
 its rows start free like every other register. Without the define Yosys
 stops on that memory initialization, as it did on this release's tree in
-an attempt at row 26 on ``jl2_top`` of the formal build. Row 24 has not
-been proved again since the register-file model was changed.
+an attempt at row 26 on ``jl2_top`` of the formal build. With the define,
+``dv/formal/miter/run.sh 24`` proved row 24 again on this release's RTL
+(1361 registers equal in cycle 2, 244 s of solver time, 10 min 49 s in
+all, 3.3 GB at most) and told its control line apart.
 
 ``make miter-plru`` (``dv/formal/miter/plru.sh``) checks row 26 at the
 victim outputs of ``jl2_plru`` instead of its registers, for the reason
