@@ -1475,13 +1475,14 @@ tile_victim_pull    Two dirty victims wait for WbAck. The snoop    one (1 2)
                     reaches the cache from 8 cycles before to 6
                     cycles after the WbAck. Snoop data, memory and
                     Writeback data are compared (T3)
-tile_snoop_slots    A snoop of an M line (snoop op) and a snoop of a one (1 2)
-                    dirty victim (victim copy) sent -4 to 10 cycles
-                    apart, and 1 to 5 cycles apart again with the
-                    snoop kinds swapped. Both snoop data lines, the
-                    victim's memory and the M line after the snoop
-                    are compared, and both slots must be written in
-                    one cycle at least once (T4)
+tile_snoop_slots    A snoop of an M line (snoop op) and a snoop    one (1 2)
+                    of a dirty victim (victim copy) sent -4 to 10
+                    cycles apart, and 1 to 5 cycles apart again
+                    with the snoop kinds swapped. Both snoop data
+                    lines, the victim's memory and the M line
+                    after the snoop are compared, and both slots
+                    must be written in one cycle at least once
+                    (T4)
 plru_reset_victim   The victims of the first two evicting misses   one (1)
                     in every set after reset are the same in every
                     set, and no line leaves a set with a free way
@@ -1591,25 +1592,29 @@ tile_hit_pairs      ``jl2_core_if``: the second response queue    Fails. ``jl2_c
                                                                   reports 66 errors (a 64-byte load answered
                                                                   SC_FAIL, beat 1 sent as beat 0) and the watchdog
                                                                   ends the run
-tile_wb_both_beats  ``jl2_data_ctrl``: when both beats of a read  Passes, 0 errors. The planted fault was not
-                    hit the write buffer, beat 1 is not forwarded reached (see below)
+tile_wb_both_beats  ``jl2_data_ctrl``: when both beats of a read  Fails. The scoreboard stops the run at cycle 752,
+                    are held in the write buffer, the entry of    at the first 64-byte load that found both beats.
+                    beat 1 is not forwarded (the second match of  With ``+verilator+error+limit+100000`` the 4
+                    the cycle is skipped)                         loads, 2 Writebacks and 2 snoops of the rounds
+                                                                  that reached the case differ, and no other round
 tile_victim_stream  ``jl2_victim_buf``: a victim data write in    Fails, 1084 of 4096 evicted lines differ in
                     the cycle after another keeps the old beat 1  memory
                     (one row write per cycle)
 tile_victim_pull    ``jl2_victim_buf``: the snoop copy reads the  Fails at offsets -2 and -1: the snoop data of the
                     entry of a Writeback pull in the same cycle   first victim is that of the second, and at -1
                     (the pull wins the read port)                 the memory of the first victim differs
-tile_snoop_slots    ``jl2_snoop``: a victim copy into a snoop     Fails at offset 5: the snoop data of the victim
-                    slot is dropped in a cycle with a snoop op    and then its memory differ
-                    write (one write port)
+tile_snoop_slots    ``jl2_snoop``: a victim copy into a snoop     Fails. ``jl2_snoop_chk`` stops the run at cycle
+                    slot is dropped in a cycle with a snoop op    4431 (``a_dat_head``). With
+                    write (``.wr_en (copy_wr_vld &&               ``+verilator+error+limit+100000`` the snoop data
+                    !snp_data_valid)`` on the copy tile)          of the victim differs at offset 3 of both sweeps,
+                                                                  and its memory at offset 3 of the second, where
+                                                                  the T4 count rose
 =================== ============================================= ==================================================
 
-tile_wb_both_beats has not yet been seen to fail. Its rounds are served by
-the P4 forwarding of the two most recent pushes or by the banks after the
-drain, so the write buffer never holds both beats of the line at a read,
-also with fill bursts to the same banks let go 2 to 6 cycles before the
-stores. A stimulus that holds the drains back across a read is not known
-yet.
+The broken copies of tile_wb_both_beats and tile_snoop_slots were made
+from the tree of commit 5b38002 with the changed tests. The earlier form of
+tile_wb_both_beats passed on the same fault, because the P4 forwarding or
+the banks served every read.
 
 9 Cover points
 ==============
