@@ -1607,8 +1607,8 @@ tile_snoop_slots    ``jl2_snoop``: a victim copy into a snoop     Fails. ``jl2_s
                     slot is dropped in a cycle with a snoop op    4431 (``a_dat_head``). With
                     write (``.wr_en (copy_wr_vld &&               ``+verilator+error+limit+100000`` the snoop data
                     !snp_data_valid)`` on the copy tile)          of the victim differs at offset 3 of both sweeps,
-                                                                  and its memory at offset 3 of the second, where
-                                                                  the T4 count rose
+                                                                  the two rounds that raised the T4 count, and its
+                                                                  memory at offset 3 of the second
 =================== ============================================= ==================================================
 
 The broken copies of tile_wb_both_beats and tile_snoop_slots were made
