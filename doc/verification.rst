@@ -1475,13 +1475,14 @@ tile_victim_pull    Two dirty victims wait for WbAck. The snoop    one (1 2)
                     reaches the cache from 8 cycles before to 6
                     cycles after the WbAck. Snoop data, memory and
                     Writeback data are compared (T3)
-tile_snoop_slots    A snoop of an M line (snoop op) and a snoop of a one (1 2)
-                    dirty victim (victim copy) sent -4 to 10 cycles
-                    apart, and 1 to 5 cycles apart again with the
-                    snoop kinds swapped. Both snoop data lines, the
-                    victim's memory and the M line after the snoop
-                    are compared, and both slots must be written in
-                    one cycle at least once (T4)
+tile_snoop_slots    A snoop of an M line (snoop op) and a snoop    one (1 2)
+                    of a dirty victim (victim copy) sent -4 to 10
+                    cycles apart, and 1 to 5 cycles apart again
+                    with the snoop kinds swapped. Both snoop data
+                    lines, the victim's memory and the M line
+                    after the snoop are compared, and both slots
+                    must be written in one cycle at least once
+                    (T4)
 plru_reset_victim   The victims of the first two evicting misses   one (1)
                     in every set after reset are the same in every
                     set, and no line leaves a set with a free way
@@ -1550,12 +1551,14 @@ sends a burst of 2 × MSHRS + 16 probes to E lines, and after SNOOP_DEPTH +
 4 cycles the home lets the grants go together. The UpgradeGrants carry no
 data and follow each other on the response link, while the fills take two
 beats each on the data link. For the first MSHRS / 2 cycles installs
-therefore become ready at up to 1.5 per cycle, a backlog builds up at P0,
-and installs could take every P0 slot for about MSHRS cycles. The snoop
-ops must still be answered within the bound of 20 cycles. Four storms are
-run. The test prints the UpgradeGrants and fills received in the storms,
-the installs granted at P0, how many of them were granted while a snoop op
-waited, and the longest run of install grants in consecutive cycles.
+therefore become ready at up to 1.5 per cycle and a backlog builds up at
+P0. Installs that always went first would take most P0 slots for the
+length of the storm, and the queued snoop ops would each wait behind
+them. The snoop ops must still be answered within the bound of 20
+cycles. Four storms are run. The test prints the UpgradeGrants and fills
+received in the storms, the installs granted at P0, how many of them were
+granted while a snoop op waited, and the longest run of install grants in
+consecutive cycles.
 
 The tests printed the figures below with ``dv/tb/run_tests.sh build
 dv/tests/tiles.list`` on the RTL of commit d7e4256. tile_wb_both_beats and
@@ -1608,25 +1611,47 @@ tile_hit_pairs      ``jl2_core_if``: the second response queue    Fails. ``jl2_c
                                                                   reports 66 errors (a 64-byte load answered
                                                                   SC_FAIL, beat 1 sent as beat 0) and the watchdog
                                                                   ends the run
-tile_wb_both_beats  ``jl2_data_ctrl``: when both beats of a read  Passes, 0 errors. The planted fault was not
-                    hit the write buffer, beat 1 is not forwarded reached (see below)
+tile_wb_both_beats  ``jl2_data_ctrl``: when both beats of a read  Fails. The scoreboard stops the run at cycle 752,
+                    are held in the write buffer, the entry of    at the first 64-byte load that found both beats.
+                    beat 1 is not forwarded (the second match of  With ``+verilator+error+limit+100000`` the 4
+                    the cycle is skipped)                         loads, 2 Writebacks and 2 snoops of the rounds
+                                                                  that reached the case differ, and no other round
 tile_victim_stream  ``jl2_victim_buf``: a victim data write in    Fails, 1084 of 4096 evicted lines differ in
                     the cycle after another keeps the old beat 1  memory
                     (one row write per cycle)
 tile_victim_pull    ``jl2_victim_buf``: the snoop copy reads the  Fails at offsets -2 and -1: the snoop data of the
                     entry of a Writeback pull in the same cycle   first victim is that of the second, and at -1
                     (the pull wins the read port)                 the memory of the first victim differs
-tile_snoop_slots    ``jl2_snoop``: a victim copy into a snoop     Fails at offset 5: the snoop data of the victim
-                    slot is dropped in a cycle with a snoop op    and then its memory differ
-                    write (one write port)
+tile_snoop_slots    ``jl2_snoop``: a victim copy into a snoop     Fails. ``jl2_snoop_chk`` stops the run at cycle
+                    slot is dropped in a cycle with a snoop op    4431 (``a_dat_head``). With
+                    write (``.wr_en (copy_wr_vld &&               ``+verilator+error+limit+100000`` the snoop data
+                    !snp_data_valid)`` on the copy tile)          of the victim differs at offset 3 of both sweeps,
+                                                                  the two rounds that raised the T4 count, and its
+                                                                  memory at offset 3 of the second
 =================== ============================================= ==================================================
 
-tile_wb_both_beats has not yet been seen to fail. Its rounds are served by
-the P4 forwarding of the two most recent pushes or by the banks after the
-drain, so the write buffer never holds both beats of the line at a read,
-also with fill bursts to the same banks let go 2 to 6 cycles before the
-stores. A stimulus that holds the drains back across a read is not known
-yet.
+The broken copies of tile_wb_both_beats and tile_snoop_slots were made
+from the tree of commit 5b38002 with the changed tests. The earlier form of
+tile_wb_both_beats passed on the same fault, because the P4 forwarding or
+the banks served every read.
+
+The mode ``+UPGRADE_STORM`` of snoop_bound printed the figures below with
+``dv/tb/run_tests.sh build dv/tests/snoop_storm.list`` on the RTL of this
+release. The time is processor seconds of one run.
+
+=================== ====== ====================================================== ====== ======
+Test                Build  Figures                                                Time   Result
+=================== ====== ====================================================== ====== ======
+snoop_bound         large  4 storms, 64 UpgradeGrants and 64 fills, 320 snoops    4.8 s  pass
+``+UPGRADE_STORM``         in bursts of 80, service 9 cycles at most, 128
+                           installs, 24 of them granted while a snoop op
+                           waited, longest run of install grants 6 cycles, 32
+                           of 32 MSHRs busy
+=================== ====== ====================================================== ====== ======
+
+The logic that this mode targets is the P0 arbiter. With mutant row 96
+applied, which lets every install win P0 over a waiting snoop op, the mode
+fails with a largest service time of 34 cycles (section 11.5).
 
 9 Cover points
 ==============
@@ -1683,58 +1708,58 @@ The make targets are listed below. The CI script (``.ci/run``) runs ``make
 lint``, ``make test``, ``make elab`` and ``make mutants`` from a clean clone
 and prints the time each one took. The Murphi models run outside CI.
 
-================== ============================================================
-Target             Runs
-================== ============================================================
-``make lint``      Verilator ``--lint-only -Wall`` and slang on the builds
-                   default, small, large, layout and formal
-``make test``      Builds all testbench configurations with Verilator
-                   (assertions on, random initial values) and runs each entry
-                   of the test lists with its seeds. Lists named
-                   ``*_long.list`` are left out. Known failures are listed in
-                   ``dv/tests/known_failures.txt``
-``make elab``      Yosys reads the default and formal builds and fails on any
-                   latch, combinational loop, undriven or multiply driven net
-``make mutants``   Applies each row of ``dv/mutants/mutants.tsv`` to a copy of
-                   the tree and runs its test (section 11.5). Fails when a row
-                   differs from its recorded result
-``make model``     The four Murphi runs of section 5 with rumur, outside CI.
-                   ``make model-full`` runs the protocol model with every
-                   feature on (section 5)
-``make formal``    The induction and pdr jobs of each property of section 6
-                   side by side, then the BMC, cover and home-rule jobs,
-                   outside CI, then one result line per property. Fails unless
-                   every property is proved. ``make formal-book`` runs the two
-                   jobs of section 11.5.1 one after another
-``make coverage``  The test lists of ``make test`` on coverage builds (line,
-                   branch and covergroup points), outside CI. It prints the RTL
-                   line and branch figures and the cover points hit and missed,
-                   writes the details to ``build/cov/report.txt``, and fails
-                   below 90% of RTL lines or branches or when a run leaves no
-                   data. A listed known failure that leaves no data is named
-                   and left out of the figures. COV_JOBS (3) bounds the
-                   parallel jobs and COV_CONFIGS limits the runs to the named
-                   builds
-``make regress``   Builds the configurations named in ``dv/tests/*_long.list``
-                   and runs their seeds, three at a time (REGRESS_JOBS),
-                   outside CI. The results go to ``build/regress``
-``make gls``       The reset and read tests of ``dv/gls`` on the layout
-                   netlist of ``make synth`` in Icarus, outside CI
-                   (section 11.6)
-``make eqy``       Proves a planted control different, then applies each
-                   mutant row of ``dv/formal/eqy/rows.list`` to a copy of the
-                   RTL and proves its unit equivalent to the unit of the
-                   sources with eqy (sby strategy), at the parameters of
-                   every shipped build, outside CI. Fails unless the control
-                   fails and every proof passes
-``make miter``     Reset-convergence proofs of the mutant rows of
-                   ``dv/formal/miter/rows.list`` (section 11.5), outside CI.
-                   Fails unless every row is proved and every control line
-                   is told apart
-``make            Victim proofs of row 26 on ``jl2_plru`` (section 11.5),
-miter-plru``       outside CI. Fails unless every proof passes and every
-                   control job fails
-================== ============================================================
+=================== ============================================================
+Target              Runs
+=================== ============================================================
+``make lint``       Verilator ``--lint-only -Wall`` and slang on the builds
+                    default, small, large, layout and formal
+``make test``       Builds all testbench configurations with Verilator
+                    (assertions on, random initial values) and runs each entry
+                    of the test lists with its seeds. Lists named
+                    ``*_long.list`` are left out. Known failures are listed in
+                    ``dv/tests/known_failures.txt``
+``make elab``       Yosys reads the default and formal builds and fails on any
+                    latch, combinational loop, undriven or multiply driven net
+``make mutants``    Applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+                    the tree and runs its test (section 11.5). Fails when a row
+                    differs from its recorded result
+``make model``      The four Murphi runs of section 5 with rumur, outside CI.
+                    ``make model-full`` runs the protocol model with every
+                    feature on (section 5)
+``make formal``     The induction and pdr jobs of each property of section 6
+                    side by side, then the BMC, cover and home-rule jobs,
+                    outside CI, then one result line per property. Fails unless
+                    every property is proved. ``make formal-book`` runs the two
+                    jobs of section 11.5.1 one after another
+``make coverage``   The test lists of ``make test`` on coverage builds (line,
+                    branch and covergroup points), outside CI. It prints the RTL
+                    line and branch figures and the cover points hit and missed,
+                    writes the details to ``build/cov/report.txt``, and fails
+                    below 90% of RTL lines or branches or when a run leaves no
+                    data. A listed known failure that leaves no data is named
+                    and left out of the figures. COV_JOBS (3) bounds the
+                    parallel jobs and COV_CONFIGS limits the runs to the named
+                    builds
+``make regress``    Builds the configurations named in ``dv/tests/*_long.list``
+                    and runs their seeds, three at a time (REGRESS_JOBS),
+                    outside CI. The results go to ``build/regress``
+``make gls``        The reset and read tests of ``dv/gls`` on the layout
+                    netlist of ``make synth`` in Icarus, outside CI
+                    (section 11.6)
+``make eqy``        Proves a planted control different, then applies each
+                    mutant row of ``dv/formal/eqy/rows.list`` to a copy of the
+                    RTL and proves its unit equivalent to the unit of the
+                    sources with eqy (sby strategy), at the parameters of
+                    every shipped build, outside CI. Fails unless the control
+                    fails and every proof passes
+``make miter``      Reset-convergence proofs of the mutant rows of
+                    ``dv/formal/miter/rows.list`` (section 11.5), outside CI.
+                    Fails unless every row is proved and every control line
+                    is told apart
+``make miter-plru`` Victim proofs of row 26 on ``jl2_plru`` (section 11.5),
+                    outside CI. Fails unless every proof passes and every
+                    control job fails
+=================== ============================================================
 
 The test lists are read by ``dv/tb/run_tests.sh`` and run as listed below.
 
@@ -2202,8 +2227,10 @@ Every source is read with ``FORMAL`` defined, which leaves out the random
 power-up rows that the register-file model draws in an initial block, so
 its rows start free like every other register. Without the define Yosys
 stops on that memory initialization, as it did on this release's tree in
-an attempt at row 26 on ``jl2_top`` of the formal build. Row 24 has not
-been proved again since the register-file model was changed.
+an attempt at row 26 on ``jl2_top`` of the formal build. With the define,
+``dv/formal/miter/run.sh 24`` proved row 24 again on this release's RTL
+(1361 registers equal in cycle 2, 244 s of solver time, 10 min 49 s in
+all, 3.3 GB at most) and told its control line apart.
 
 ``make miter-plru`` (``dv/formal/miter/plru.sh``) checks row 26 at the
 victim outputs of ``jl2_plru`` instead of its registers, for the reason
@@ -2256,8 +2283,26 @@ from 6 cycles before the WbAck reached the cache to the cycle it did.
 lr_hold_expire sees no CompAck of its line within 400 cycles of the fill,
 and maint_pinned reports "2 requests while the CLEAN data is pinned" in its
 round of a CLEAN after a store. Row 93 fails lr_hold_expire with the
-CompAck 9 cycles after the fill, against 64 to 88. Rows 47, 92 and 96
-survive (see the survivors below).
+CompAck 9 cycles after the fill, against 64 to 88. Rows 47 and 92 survive
+(see the survivors below).
+
+Row 96 survived snoop_bound on large, where the largest service time rose
+from 9 to 14 cycles, and the mode ``+FILL_STORM``, where it rose from 9 to
+15 cycles. While grant data streams in, an install is ready at most every
+other cycle, so with the row a snoop op loses at most one slot in two. A
+backlog of installs builds up when UpgradeGrants, which carry no data,
+arrive on the response link beside the fills. The mode ``+UPGRADE_STORM``
+(section 8.2) does this with half of the MSHRs of large holding Upgrades,
+and the row now names ``large/snoop_bound+UPGRADE_STORM``. With the row
+applied, ``jl2_snoop_chk`` stops the run at the service bound
+(``a_service``). Run again with ``+verilator+error+limit+100000``, the test
+reports a largest service time of 34 cycles over 320 snoops against the
+limit of 20, with 120 of the 128 installs granted while a snoop op waited
+(24 of 128 on the unchanged design, 9 cycles at most). The copy was built
+by hand from the C++ that Verilator wrote for it, compiled at -O0 to save
+time, and run with the arguments of ``dv/mutants/run.sh``. The script
+itself was not run to its end on this row, because its build of the copy
+with one job would not have finished in the time of this change.
 
 Row 100 turns every valid victim entry that a SnpShared hits into O, clean
 ones included (review row R11). It was run on its own with the steps of
@@ -2285,6 +2330,9 @@ Equivalent 2     23, 24
 Survived   4     26, 47, 92, 96
 Gone       4     3, 14, 39, 40
 ========== ===== ===================================================================
+
+Row 96, a survivor of that run, has since been pointed at the mode
+``+UPGRADE_STORM`` of snoop_bound and is killed by it (above).
 
 The area work on ``jl2_req_pipe`` (section 8 of the synthesis and layout
 document) removed the lines of rows 23 (section 11.5.1) and 97, the
@@ -2412,25 +2460,6 @@ Row    Reason it survives
        killed by maint_pinned_miss (row 91) and maint_pinned_install
        (row 95), and row 97, which breaks the pin itself, is killed by
        maint_pinned.
-96     Every install wins P0 over a waiting snoop op. On large the largest
-       service time of snoop_bound rises from 9 to 14 cycles and that of
-       install_age is 10 cycles, both within the bound of 20. Grant data
-       arrives at one beat per cycle and two beats per line, so fills
-       reach the cache at most one line every other cycle, and a snoop op
-       waits behind a short run of installs. The mode ``+FILL_STORM`` of
-       snoop_bound (section 8.2) sends every MSHR's fill back to back
-       while the snoop queue is kept full, so that installs and snoop ops
-       meet at P0 for the whole storm. The row survives that mode too
-       (test ``large/snoop_bound+FILL_STORM``): the largest service time
-       rises from 9 to 15 cycles over 320 snoops in 4 storms of 32 fills.
-       It was run with the steps and arguments of ``dv/mutants/run.sh`` on
-       a copy built by hand, because the script builds its copy with one
-       job. While grant data streams in, an install is ready at most every
-       other cycle, so with the row a snoop op loses at most one slot in
-       two. Installs could win several slots in a row only from a backlog
-       built while something other than snoop ops held them back (the
-       write-buffer hold, or response slots under core response stalls),
-       which this mode does not create. That stimulus has not been tried.
 ====== ======================================================================
 
 11.5.1 CLEAN flag of row 23
