@@ -324,9 +324,10 @@ module jl2_tests #(
   function automatic int count_msgs(int c, chan_t ch, int op, line_t line, longint since = 0);
     int n;
     n = 0;
-    foreach (fab_log[i])
-    if (fab_log[i].cyc >= since && fab_log[i].cache == c && fab_log[i].chan == ch &&
-          (op < 0 || fab_log[i].op == op) && fab_log[i].line == line)
+    // The log is in cycle order, so the search stops at the first older entry
+    for (int i = fab_log.size() - 1; i >= 0 && fab_log[i].cyc >= since; i--)
+    if (fab_log[i].cache == c && fab_log[i].chan == ch && (op < 0 || fab_log[i].op == op) &&
+        fab_log[i].line == line)
       n++;
     return n;
   endfunction
