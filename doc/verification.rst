@@ -1642,8 +1642,9 @@ dropped when its line is granted again, so an apply never finds E, O or M.
 ==========
 
 The make targets are listed below. The CI script (``.ci/run``) runs ``make
-lint``, ``make test``, ``make elab`` and ``make mutants`` from a clean clone
-and prints the time each one took. The Murphi models run outside CI.
+lint``, ``make test`` and ``make elab`` from a clean clone and prints the
+time each one took. ``make mutants``, the Murphi models and the formal
+targets run outside CI.
 
 ================== ============================================================
 Target             Runs
@@ -1658,8 +1659,8 @@ Target             Runs
 ``make elab``      Yosys reads the default and formal builds and fails on any
                    latch, combinational loop, undriven or multiply driven net
 ``make mutants``   Applies each row of ``dv/mutants/mutants.tsv`` to a copy of
-                   the tree and runs its test (section 11.5). Fails when a row
-                   differs from its recorded result
+                   the tree and runs its test (section 11.5), outside CI.
+                   Fails when a row differs from its recorded result
 ``make model``     The four Murphi runs of section 5 with rumur, outside CI.
                    ``make model-full`` runs the protocol model with every
                    feature on (section 5)
@@ -1848,6 +1849,79 @@ Lint, test and elab take about 15 minutes, above the aim of ten minutes,
 because the nine builds need about 4,100 s of compiling with nothing cached.
 The mutant rows took about twice the estimate made from the rows timed
 alone.
+
+10.2 Two-processor CI run
+-------------------------
+
+The register-file model fills each row at power-up from 32-bit draws of
+``$random``. Verilator unrolled the earlier loop over single bits in every
+tile of every cache, which made the C++ of each build five to seven times
+larger and the Verilator run about three times longer. The run order of ``dv/tb/run_tests.sh``
+puts the runs listed in ``dv/tests/run_costs.txt`` first, longest first, and
+the others follow in list order. ``.ci/run`` runs the lint and elab builds
+with one job per processor, and every testbench build prints the wall and
+processor time of its Verilator and C++ steps.
+
+The table below compares the Verilator output of the testbench builds
+before (commit 5b38002) and after the change of the model (commit
+33f5121), with Verilator's processor time and memory. It was read from
+``build/tb/<build>/build.log`` of the two runs of ``.ci/run`` described
+next.
+
+========= ============ ============ ==================== ====================
+Build     C++ before   C++ after    Verilator before     Verilator after
+========= ============ ============ ==================== ====================
+one       161 MB       33 MB        47 s, 761 MB         17 s, 261 MB
+two       236 MB       43 MB        76 s, 1,365 MB       28 s, 369 MB
+small     197 MB       33 MB        72 s, 1,151 MB       20 s, 298 MB
+four      477 MB       71 MB        176 s, 2,537 MB      50 s, 549 MB
+large     not reached  62 MB        not reached          50 s, 467 MB
+sets64    not reached  80 MB        not reached          52 s, 614 MB
+sets4k    not reached  45 MB        not reached          41 s, 366 MB
+tiny      not reached  35 MB        not reached          24 s, 318 MB
+iq1       not reached  43 MB        not reached          32 s, 361 MB
+========= ============ ============ ==================== ====================
+
+Both runs used a clean clone, an empty HOME and two processors of the
+8-core host (``taskset -c 0,1``). Processes of other jobs on the host were
+allowed on the same two processors during both runs, so the wall times are
+upper bounds. Neither run finished, because each was stopped to keep to the
+time the host was available. The times below are counted from the start of
+each target.
+
+==================== ============================== ==============================
+Step                 Commit 5b38002                 Commit 33f5121
+==================== ============================== ==============================
+``make lint``        161 s, passed                  24 s, passed
+Build one done       514 s                          285 s
+Build two done       1,905 s                        400 s
+Build small done     3,605 s                        958 s
+Build four done      not done at 3,754 s            1,340 s
+Build large done     in Verilator at 3,754 s        2,625 s
+Build sets64 done    not started                    3,537 s
+Build sets4k done    not started                    3,719 s
+Build tiny done      not started                    3,937 s
+Build iq1 done       not started                    4,079 s
+``make test``        stopped at 3,754 s, 3 of 9     stopped at 4,291 s, 112 of 233
+                     builds done, no test run       runs done, all passed
+==================== ============================== ==============================
+
+Compiling the nine builds from an empty cache is still most of ``make
+test``. Build one takes 275 s of processor time in the compiler and 21 s in
+Verilator, and build two 361 s and 32 s. In build two the model code at
+-O1 takes 140 s and the test program at -O0 100 s. Compiling the model at
+-O0 as well takes build two from 361 s to 239 s, but ``fence_mp`` on two
+then took more than 209 s of processor time against 54 s, so the model
+stays at -O1.
+
+The longest runs of ``make test``, measured with the binaries of that run
+on other processors of the host, are listed in ``dv/tests/run_costs.txt``.
+Every run of one, two, four, small and large passed (193 runs, those of one
+on a separate build of the same sources).
+The run costs and the build times printed by each build were added after
+commit 33f5121. ``plru_reset_victim`` on one takes 243 s of
+processor time, because it walks every pair of sets, and ``rand_4c`` on four
+about 24 s per seed.
 
 11 Results
 ==========
