@@ -1917,11 +1917,10 @@ stays at -O1.
 The longest runs of ``make test``, measured with the binaries of that run
 on other processors of the host, are listed in ``dv/tests/run_costs.txt``.
 Every run of one, two, four, small and large passed (193 runs, those of one
-on a separate build of the same sources).
-The run costs and the build times printed by each build were added after
-commit 33f5121. ``plru_reset_victim`` on one takes 243 s of
-processor time, because it walks every pair of sets, and ``rand_4c`` on four
-about 24 s per seed.
+on a separate build of the same sources). The run costs and the build times
+printed by each build were added after commit 33f5121. ``plru_reset_victim``
+on one takes 243 s of processor time, because it walks every pair of sets,
+and ``rand_4c`` on four about 24 s per seed.
 
 11 Results
 ==========
