@@ -1670,8 +1670,10 @@ Target             Runs
                    jobs of section 11.5.1 one after another
 ``make coverage``  The test lists of ``make test`` on coverage builds (line,
                    branch and covergroup points), outside CI. It prints the RTL
-                   line and branch figures and the cover points hit and missed,
-                   writes the details to ``build/cov/report.txt``, and fails
+                   line and branch figures and the cover points hit and missed
+                   of each build alone and then of all builds merged, writes
+                   the details to ``build/cov/report.txt`` (one build alone to
+                   ``build/cov/report.<build>.txt``), and fails
                    below 90% of RTL lines or branches or when a run leaves no
                    data. A listed known failure that leaves no data is named
                    and left out of the figures. COV_JOBS (3) bounds the
@@ -1895,6 +1897,15 @@ from 396,539 states to 126,990.
 11.2 Coverage
 -------------
 
+No coverage figure was measured on the RTL of commit 5b38002.
+``make coverage COV_JOBS=2`` was started on that RTL for all nine builds
+and stopped after 40 minutes, when the coverage build of one had compiled
+8 of its 213 C++ files and that of two none. The shared host ran at load
+averages of 20 to 35 on 8 processors, and the regression and the
+synthesis for ``make gls`` were given its share. The figures below are
+those of commit 35d1fae. The target now also prints the figures of each
+build alone, which no run has yet produced.
+
 ``make coverage COV_JOBS=2 COV_CONFIGS="one two small tiny"`` was run on the
 RTL of commit 35d1fae, after the snoop lookup covergroup had been bound to
 ``jl2_snoop_lookup``. It had been bound to ``jl2_snoop``, which no longer
@@ -2041,13 +2052,48 @@ every time.
 11.4 Regression
 ---------------
 
-``dv/tb/run_tests.sh`` was run with the regression lists
+``make regress`` was started on the RTL of commit 5b38002 with its three
+lists, ``dv/tests/fence_long.list`` among them, 182 runs on eight builds.
+On the shared host (load averages of 20 to 35 on 8 processors, this run
+at nice 10) its testbench builds advanced by a few C++ files a minute, and
+only build two, most of whose objects were in the compiler cache, was
+finished. The builds four, iq1, large, small, sets4k, sets64 and tiny were
+not. The 26 runs of build two in the three lists were run by
+``dv/tb/run_tests.sh`` with the settings of ``make regress`` (3,600 s per
+run), in three batches of three runs at a time. The results are listed
+below.
+
+====== ================ ========================== ====== ====== ============
+Build  Test             Seeds                      Passed Failed Not finished
+====== ================ ========================== ====== ====== ============
+two    fence_mp         101 to 105, 10,000 iter.   0      0      5
+two    fence_mp_nofence 101 to 105, 10,000 iter.   3      0      2
+two    rand_2c +IQ_LOAD 101 to 105, 3,000 ops      5      0      0
+two    maint_queued     3 to 5                     3      0      0
+two    maint_cross      3 to 5                     3      0      0
+two    rand_2c          101 to 105, 3,000 ops      5      0      0
+====== ================ ========================== ====== ====== ============
+
+Seeds 101 to 103 of fence_mp_nofence passed after about 485 s of
+processor time and 2,970 s of wall time each, with 3,632 to 3,706
+reorderings over 20,000 reader iterations, as the test expects without
+FENCE. Seeds 101 to 103 of fence_mp were stopped by the 3,600 s limit
+after about 420 s of processor time each, with nothing printed, so they
+give no result, and ``dv/tb/run_tests.sh`` counts them as failed. Seeds
+104 and 105 of both tests were stopped early, because they could no
+longer finish in the session. On the RTL of commit 58e2d10, built
+without C++ optimization, each of these runs took about 2,000 s.
+The 156 runs of the other seven builds were not run on this RTL. No run
+failed a check, so nothing was added to ``dv/tests/known_failures.txt``.
+
+The runs below were made on earlier RTL. ``dv/tb/run_tests.sh`` was run
+with the regression lists
 ``dv/tests/rand_long.list`` and ``dv/tests/maint_long.list`` on the
 testbench builds of a clean clone of commit f87da75 (the builds of its
 ``.ci/run``), three runs at a time with 3,600 s per run, which is what
 ``make regress`` runs for those two lists. All 117 runs passed, as listed
 below. ``dv/tests/fence_long.list`` (10,000 iterations per run) was not run
-on this RTL.
+on that RTL.
 
 ====== ============ ================================ ====== ======
 Build  Test         Seeds                            Passed Failed
@@ -2404,6 +2450,26 @@ proves the three properties, now on the design without the clear.
 
 11.6 Gate-level tests
 ---------------------
+
+``make gls`` was run on the layout netlist that ``make synth-layout``
+wrote from the RTL of commit 5b38002 (122,873 cells, 15,193 flops,
+32,163.0 um2). The two tests ran side by side, each by ``make gls`` with
+its own ``GLS_TESTS`` and ``GLS_DIR``. The results are listed below.
+
+===== ====== ================================================================
+Test  Result Figures printed
+===== ====== ================================================================
+read  PASS   8 ReadShared and 8 CompAck, 32 beats compared, no cycle with an
+             unknown control output, 48 cycles returning a data credit,
+             errors 0
+reset PASS   No control output high or unknown in reset, no cycle with an
+             unknown control in 2,265, ``s_core_req_ready`` high at cycle
+             129, 35 cycles returning an inbound credit, 18 register reads
+             right, first access complete (ReadShared, two core responses,
+             CompAck, SnpResp)
+===== ====== ================================================================
+
+The results below are those of earlier netlists.
 
 The reset and read tests of ``make gls`` are described in section 6 of the
 synthesis and layout document, with their results. Both pass on the layout
