@@ -2076,7 +2076,7 @@ two    rand_2c          101 to 105, 3,000 ops      5      0      0
 
 Seeds 101 to 103 of fence_mp_nofence passed after about 485 s of
 processor time and 2,970 s of wall time each, with 3,632 to 3,706
-reorderings over 20,000 reader iterations, as the test expects without
+reorderings in the 20,000 iterations printed, as the test expects without
 FENCE. Seeds 101 to 103 of fence_mp were stopped by the 3,600 s limit
 after about 420 s of processor time each, with nothing printed, so they
 give no result, and ``dv/tb/run_tests.sh`` counts them as failed. Seeds
