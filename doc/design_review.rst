@@ -110,7 +110,7 @@ L2   A 64-byte load miss waiting to install was   serious  An install that waits
 ==== ============================================ ======== ======================================== ==========================
 
 2 Storage and layout change
-====================
+==========================
 ==== ============================================ ======== ======================================== ==========================
 ID   Failing case                                 Severity Fix                                      Test or run
 ==== ============================================ ======== ======================================== ==========================
