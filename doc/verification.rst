@@ -2417,11 +2417,9 @@ applied, ``jl2_snoop_chk`` stops the run at the service bound
 (``a_service``). Run again with ``+verilator+error+limit+100000``, the test
 reports a largest service time of 34 cycles over 320 snoops against the
 limit of 20, with 120 of the 128 installs granted while a snoop op waited
-(24 of 128 on the unchanged design, 9 cycles at most). The copy was built
-by hand from the C++ that Verilator wrote for it, compiled at -O0 to save
-time, and run with the arguments of ``dv/mutants/run.sh``. The script
-itself was not run to its end on this row, because its build of the copy
-with one job would not have finished in the time of this change.
+(24 of 128 on the unchanged design, 9 cycles at most). The row was then
+run by ``dv/mutants/run.sh 96`` on the tree of commit 75c7e38, which
+reports it killed by ``large/snoop_bound+UPGRADE_STORM``.
 
 Row 100 turns every valid victim entry that a SnpShared hits into O, clean
 ones included (review row R11). It was run on its own with the steps of

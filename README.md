@@ -96,7 +96,7 @@ section 7 describes the flow.
 
 ## Measured results
 
-This is release 1.1. Every target below is the requirement's figure. The
+This is release 1.2. Every target below is the requirement's figure. The
 misses are listed under known issues.
 
 The performance figures below were measured by the tests of `make test`
@@ -111,6 +111,7 @@ before they were merged.
 | Hit rate (loads, full stores, 8-byte stores, stores to E) | one access per cycle | 1.000 per cycle each | `hit_rate` |
 | Snoop answered after acceptance, all MSHRs busy | at most 20 cycles | 9 (16 MSHRs), 8 (4), 9 (32) | `snoop_bound` on one, small, large |
 | The same, fills returned back to back under a snoop burst | at most 20 cycles | 9 (16 MSHRs), 9 (32) | `snoop_bound +FILL_STORM` on one, large |
+| The same, Upgrade grants and fills released together under a snoop burst | at most 20 cycles | 9 (32 MSHRs, 320 snoops, 128 installs) | `snoop_bound +UPGRADE_STORM` on large |
 
 The line and beat buffers of the victim buffer, the snoop engine and the
 core response queue are register-file tiles in this release, and
@@ -165,12 +166,13 @@ Other runs, each with its target:
 | `make formal` | "no message for a queued line" proved by k-induction (depth 6). Single ownership, dirty data once and the MSHR retire bound undecided: every property and all 15 harness invariants hold to depth 20 from reset, the induction step of single ownership fails at length 3, and abc pdr gave no result in 6,387 s. Run on the RTL of d7e4256 |
 | bound SVA | each of the four properties runs as a bound assertion in `make test`, and each was seen failing on a broken copy of this release's RTL, listed in `doc/verification.rst` section 6 |
 | `make formal-book` | the MSHR book invariant of `jl2_req_book` passes k-induction (depth 12) and abc pdr |
-| `make miter` | mutant row 24 proved by reset convergence (all 880 registers equal two cycles after reset), formal build only |
-| `make coverage` (one, two, small, tiny; RTL of 35d1fae) | 99.1% of RTL lines, 97.8% of branches, 126 of 132 cover bins; the lines not reached and their reasons are in `doc/verification.rst` |
-| `make regress` (rand and maint lists) | 117 runs passed, 0 failed: 105 long seeds of the random multi-cache tests over six builds and 12 long maintenance runs, on the builds of a clean clone of f87da75; the fence list was not run |
+| `make miter` | mutant row 24 proved by reset convergence (all 1,361 registers equal two cycles after reset, 244 s of solver time, 3.3 GB), formal build only. The target now reads the sources with FORMAL defined, which it needs since the register-file model fills its rows at power-up |
+| `make coverage` (one, two, small, tiny; RTL of 35d1fae) | 99.1% of RTL lines, 97.8% of branches, 126 of 132 cover bins; the lines not reached and their reasons are in `doc/verification.rst`. On this release's RTL it was started on all nine builds and stopped before any build had compiled, so there is no figure for this RTL |
+| `make regress` (rand and maint lists) | previous release: 117 runs passed, 0 failed (105 long seeds over six builds and 12 long maintenance runs, clean clone of f87da75), the fence list not run. This release (RTL of 5b38002), build two only: 19 runs passed (`rand_2c` and `rand_2c +IQ_LOAD` seeds 101 to 105, `maint_queued` and `maint_cross` seeds 3 to 5, `fence_mp_nofence` seeds 101 to 103 with 3,632 to 3,706 reorderings each), `fence_mp` seeds 101 to 103 were stopped by the 3,600 s wall-clock limit after about 420 s of processor time on an overloaded machine (counted as failed, no check failed), and seeds 104 and 105 of both fence tests and the other seven builds were not run |
 | `make eqy` | the planted control is found different; the earlier results for rows 24 and 26 were false passes of eqy's sat strategy and are withdrawn (the target now uses the sby strategy); row 26 differs in four of five builds |
-| `make gls` | reset and read tests passed on the layout netlist of the previous release; not rerun on this release's RTL |
-| `make mutants` | 73 deliberate test bugs: 61 recorded killed, 5 survived (26, 47, 92, 96, 141), 1 proved equivalent (24), 6 lost their lines (3, 14, 23, 39, 40, 97). The last whole run was the previous release's (`.ci/run` of aa86204, every live row as recorded). This release's new rows were run one by one with `dv/mutants/run.sh`: 110, 112, 120, 130, 131 and 152 killed, 141 survived |
+| `make gls` | reset and read tests passed on the layout netlist of the RTL of 5b38002 (`make synth-layout`, 122,873 cells): read compares 32 beats of 8 lines, reset finds no unknown control output in 2,265 cycles. The RTL has not changed since, only the simulation model of the register file |
+| `make miter-plru` | mutant row 26 proved unobservable on `jl2_plru` alone by abc pdr at 4 sets of 4 ways, 8 of 8 and 16 of 4, under an assumption argued in `doc/verification.rst` and not proved; the 128-set layout size was undecided after 20 minutes at frame 133 |
+| `make mutants` | 73 deliberate test bugs: 62 recorded killed, 4 survived (26, 47, 92, 141), 1 proved equivalent (24), 6 lost their lines (3, 14, 23, 39, 40, 97). The last whole run was release 1.0's (`.ci/run` of aa86204, every live row as recorded). Release 1.1's new rows were run one by one with `dv/mutants/run.sh`: 110, 112, 120, 130, 131 and 152 killed, 141 survived. In this release rows 17, 25, 30, 34, 41, 45, 50, 53, 55, 61, 81 and 90 were run again with `dv/mutants/run.sh` and gave their recorded result, and row 96 is killed by `large/snoop_bound +UPGRADE_STORM` (`dv/mutants/run.sh 96`; 34 cycles against 20 when run on past the checker) |
 
 ## Known issues
 
@@ -208,18 +210,20 @@ Other runs, each with its target:
   at two open transactions.
 - `jl2_dirty_chk` waits at most 4,096 cycles with both outbound credits
   free for the handoff of dirty data, a testbench bound.
-- The T2 case (a 64-byte read finding both beats in the write buffer) is
-  reached by no test: `tile_wb_both_beats` passes with a broken forward of
-  the second beat, and the T2 cover count is 0 in every run. The T4 case
-  (two snoop slot writes in one cycle) is met only by `tiny/rand_2c` on
-  seeds that no list runs, and `tile_snoop_slots` met it only on a broken
-  copy.
-- Mutant 96 (every install beats a waiting snoop op) survives
-  `large/snoop_bound +FILL_STORM` at 15 cycles against the limit of 20,
-  because installs from back-to-back fills take at most every other slot.
-  Mutant 26 (the PLRU clearing walk counts down) survives
+- The T2 and T4 cases are each reached at one timing per sweep of their
+  tests (`tile_wb_both_beats`: a held fill released one cycle before the
+  stores, T2 count 8 on build one; `tile_snoop_slots`: offset 3, T4 count
+  2). Both tests fail when their count is 0, so a change of pipeline
+  latency fails them rather than letting them pass unexercised, and both
+  run on build one only.
+- Mutant 26 (the PLRU clearing walk counts down) survives
   `plru_reset_victim`, because an install writes every tree bit on its
-  way's path. Neither specification states the first victim after reset.
+  way's path. `make miter-plru` proves it unobservable on `jl2_plru` at up
+  to 16 sets, assuming that every valid, eligible way at a victim choice
+  has been installed since reset. That assumption follows from the tag
+  clearing walk and the install logic, but is not proved, and the proof at
+  the layout build's 128 sets did not finish. `make miter` cannot prove the
+  row, because the PLRU rows of the two copies differ until written.
 - Mutant 141 (a `jl2_req_pipe` line of the merged fill beats) survives
   `partial_store`; `tiny/rand_2c` seed 2 kills it, but the mutant runner
   runs seed 1 only.
@@ -234,10 +238,12 @@ Other runs, each with its target:
 - In mutant rows 90, 91, 94 and 95 a bound checker stops the run before
   the test's own check, so those checks were seen failing only with
   `+verilator+error+limit+1000`.
-- The whole mutant table has not been run on this release's RTL. Only the
-  rows on new logic (110, 112, 120, 130, 131, 141, 152) and rows 1, 12, 13,
-  19, 20, 30 and 34 were rerun; the moved rows 17, 28, 53, 100, 47, 91, 92
-  and 95 were not.
+- The whole mutant table has not been run on this or the previous
+  release's RTL. Rows 47, 95 and 100 (and 91, 92) change the main class
+  header of the Verilator model, so each recompiles the whole model
+  without help from the compiler cache. Rows 28, 47, 91, 92, 95 and 100,
+  which moved in release 1.1, and the rows on `jl2_req_decide.v` other
+  than 30, 34 and 50 were not run again.
 - `fence_snoop` kills mutant 31 through the order of the line-loss notice
   and a load that finds its line still queued. With the mutant no load
   returned stale data, because the apply still won the pipeline slot.
@@ -255,9 +261,10 @@ Other runs, each with its target:
   filled invalidation queue should drain sooner than a single entry. The
   design promotes only on a full queue, a waiting FENCE, a waiting message
   or 64 cycles of age, and the tests assume nothing else.
-- `make regress`, `make coverage` and `make gls` were not rerun on this
-  release's RTL. `make regress` was last run without `fence_long.list`,
-  and coverage was measured on four of the nine builds.
+- `make coverage` has no figure for this release's RTL, and `make regress`
+  ran build two only (see measured results). Under the load of this
+  release's runs, the fence regression seeds need about 500 s of
+  processor time each and ran into the 3,600 s wall-clock limit.
 - An LR merged behind another request's miss gets no CompAck hold, so its
   SC can fail when another cache writes the line (specified behaviour).
 - The reference model allows a stale read only while the reading cache
