@@ -16,3 +16,13 @@ export ABC_AREA = 1
 # M6 and M7 and connects its M6 stripes to the block's M5 grid.
 export PDN_TCL           = $(JL2_ROOT)/syn/jl2_block_pdn.tcl
 export MAX_ROUTING_LAYER = M5
+
+# ============================================================================
+# Tiles
+# ============================================================================
+# The macro placer ran for over 100 minutes on the 32 tiles of
+# jl2_data_ctrl without a result, so every block places its tiles in
+# columns of three from syn/tile_place.tcl. Six-tile RAMs then fill one
+# column pair each.
+export MACRO_PLACEMENT_TCL = $(JL2_ROOT)/syn/tile_place.tcl
+export JL2_TILE_COLUMN     = 3

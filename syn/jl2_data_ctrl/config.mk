@@ -5,3 +5,6 @@
 override JL2_UNIT = data_ctrl
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../jl2_block.mk
+
+# Each bank (two rows of four tiles) fills one column pair
+export JL2_TILE_COLUMN = 4

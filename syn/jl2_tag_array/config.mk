@@ -6,6 +6,5 @@ override JL2_UNIT = tag_array
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../jl2_block.mk
 
-# Six tiles and little logic. At 40% the tiles do not fit the die and
-# macro placement stops.
+# Six tiles and little logic. At 40% the tiles do not fit the die.
 export CORE_UTILIZATION = 20
