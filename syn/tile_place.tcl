@@ -37,13 +37,16 @@ if {$count == 0} {
 }
 
 # Columns
-set gap [lindex $::env(MACRO_PLACE_HALO) 1]
+# place_macro snaps each tile to the grid, which can pull two tiles placed
+# back to back into each other, so a pair keeps a small gap between them.
+set gap      [lindex $::env(MACRO_PLACE_HALO) 1]
+set back_gap 0.5
 set per_column [expr {min($::env(JL2_TILE_COLUMN), $count)}]
 set columns [expr {($count + $per_column - 1) / $per_column}]
 set pairs   [expr {($columns + 1) / 2}]
 set column_h [expr {$per_column * $tile_h + ($per_column - 1) * $gap}]
 set slot_w   [expr {$core_w / $pairs}]
-set channel  [expr {$slot_w - 2 * $tile_w}]
+set channel  [expr {$slot_w - 2 * $tile_w - $back_gap}]
 
 if {$column_h > $core_h - 2 * $gap || $channel < 4 * $gap} {
   error [format "tile_place: %d tiles in %d columns of %d do not fit a core of %.1f x %.1f um" \
@@ -60,7 +63,7 @@ foreach name $tiles {
   set column [expr {$index / $per_column}]
   set row    [expr {$index % $per_column}]
   set pair   [expr {$column / 2}]
-  set x [expr {$core_lx + $pair * $slot_w + $channel / 2 + ($column % 2) * $tile_w}]
+  set x [expr {$core_lx + $pair * $slot_w + $channel / 2 + ($column % 2) * ($tile_w + $back_gap)}]
   set y [expr {$bottom + $row * ($tile_h + $gap)}]
   set orient [expr {$column % 2 ? "MY" : "R0"}]
   place_macro -macro_name $name -location [list $x $y] -orientation $orient
