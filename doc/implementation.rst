@@ -270,10 +270,11 @@ Block          Tiles                          Own settings
 ============== ============================== =================================
 jl2_req_pipe   7 ``fakeregfile_32x46``        .
 jl2_mshr       12 ``fakeregfile_32x46``       .
-jl2_data_ctrl  32 ``fakeregfile_128x64``      .
-jl2_tag_array  6 ``fakeregfile_128x64``       20% utilization
+jl2_data_ctrl  32 ``fakeregfile_128x64``      Tiles in columns of four
+jl2_tag_array  6 ``fakeregfile_128x64``       20% utilization, core 1.5 times
+                                              as tall as wide
 jl2_victim_buf 12 ``fakeregfile_32x46``       .
-jl2_snoop      24 ``fakeregfile_32x46``       .
+jl2_snoop      24 ``fakeregfile_32x46``       Tiles in columns of four
 jl2_core_if    12 ``fakeregfile_32x46``       .
 jl2_fabric_if  none                           .
 jl2_inv_queue  none                           .
@@ -299,8 +300,29 @@ connect them to these pins, and route its own signals over the block on M6
 and M7. This is the arrangement of the platform's block grid, with a grid
 added for the M4 power pins of the tiles. Pins are placed on M4 and M5, one
 track apart. Synthesis uses the ABC area script. The core is sized for 40%
-utilization, except in ``jl2_tag_array``, whose six tiles did not fit a die
-at 40%.
+utilization, except in ``jl2_tag_array``.
+
+The tiles are placed by ``syn/tile_place.tcl``, which the flow reads before
+its macro placer (``MACRO_PLACEMENT_TCL``), so the macro placer finds every
+tile placed and has nothing to do. On the 32 tiles of ``jl2_data_ctrl`` the
+macro placer had run for about 100 minutes without a result. Every signal
+pin of a register-file tile is on its left edge, on M4. The script stands
+the tiles in columns, two columns back to back (R0 and MY) with 0.5 um
+between them, so the pins of each column face a channel of standard cells.
+The pairs are spread evenly across the core and centred in its height.
+Tiles are taken in the order of their names, so the tiles of one RAM fill
+one column pair where its tile count allows. A column holds three tiles by
+default (``JL2_TILE_COLUMN``). In ``jl2_data_ctrl`` a column holds four, so
+each bank (two rows of four tiles) fills one pair. In ``jl2_snoop`` a column
+holds four, because in columns of three the 24 tiles left channels of only
+12 um.
+
+``jl2_tag_array`` had failed global route with 659 overflows on M2 to M5
+with the macro placer's tile placement at 20% utilization. With each tag
+copy (three tiles) in one column of a single pair, it routes with no
+overflow and 5.2% of the routing resources used. The two columns of
+33.6 um tiles need a core 1.5 times as tall as it is wide at 20%. Neither
+the clock, the SDC nor the routing layers were changed.
 
 7.3 Top
 -------
