@@ -270,11 +270,14 @@ Block          Tiles                          Own settings
 ============== ============================== =================================
 jl2_req_pipe   7 ``fakeregfile_32x46``        .
 jl2_mshr       12 ``fakeregfile_32x46``       .
-jl2_data_ctrl  32 ``fakeregfile_128x64``      Tiles in columns of four
+jl2_data_ctrl  32 ``fakeregfile_128x64``      Tiles in columns of four, 25%
+                                              utilization, pins on the top
+                                              and bottom edges
 jl2_tag_array  6 ``fakeregfile_128x64``       20% utilization, core 1.5 times
                                               as tall as wide
 jl2_victim_buf 12 ``fakeregfile_32x46``       .
-jl2_snoop      24 ``fakeregfile_32x46``       Tiles in columns of four
+jl2_snoop      24 ``fakeregfile_32x46``       Tiles in columns of four, 25%
+                                              utilization
 jl2_core_if    12 ``fakeregfile_32x46``       .
 jl2_fabric_if  none                           .
 jl2_inv_queue  none                           .
@@ -317,12 +320,24 @@ each bank (two rows of four tiles) fills one pair. In ``jl2_snoop`` a column
 holds four, because in columns of three the 24 tiles left channels of only
 12 um.
 
+A tile obstructs M1 to M4 over its whole area. With the block routed on M5
+and below, only vertical wires (M5) can cross a tile, so a column of tiles
+is a wall for horizontal wires, which must pass at its ends. The tile
+placement and the core size of each block are chosen with this in mind.
+
 ``jl2_tag_array`` had failed global route with 659 overflows on M2 to M5
 with the macro placer's tile placement at 20% utilization. With each tag
 copy (three tiles) in one column of a single pair, it routes with no
 overflow and 5.2% of the routing resources used. The two columns of
-33.6 um tiles need a core 1.5 times as tall as it is wide at 20%. Neither
-the clock, the SDC nor the routing layers were changed.
+33.6 um tiles need a core 1.5 times as tall as it is wide at 20%.
+``jl2_snoop`` at 40% still had 294 overflows after 20 of the 30 extra
+passes of global route, at the ends of its tile columns, and
+``jl2_data_ctrl`` at 40% had 10,646 after five passes, nearly all of them
+horizontal wires across its four tile pairs. Both were stopped and run
+again at 25% utilization, ``jl2_data_ctrl`` with its pins on the top and
+bottom edges only (``PLACE_PINS_ARGS``), so that the wires to its pins run
+along the channels. Neither the clock, the SDC nor the routing layers were
+changed.
 
 7.3 Top
 -------
