@@ -17,6 +17,12 @@ export ABC_AREA = 1
 export PDN_TCL           = $(JL2_ROOT)/syn/jl2_block_pdn.tcl
 export MAX_ROUTING_LAYER = M5
 
+# Repair after global route reroutes every net it touches at once. In
+# jl2_mshr it spent over 30 minutes in the hold pass (-98 ps setup left at
+# the tile write addresses), and in jl2_victim_buf it stopped with GRT-0183.
+# Timing is repaired after placement and after the clock tree only.
+export SKIP_INCREMENTAL_REPAIR = 1
+
 # ============================================================================
 # Tiles
 # ============================================================================
