@@ -401,59 +401,88 @@ RTL of commit d7e4256.
 7.4 Results
 -----------
 
-The blocks whose RTL was not being changed were hardened by
-``make pnr-block-<unit>`` with ``FLOW_CORES=3``, four or five at a time, on
-the RTL of commit d7e4256, on a machine shared with other work whose load
-average stayed between 20 and 70 on eight cores. ``jl2_mshr``,
-``jl2_req_pipe``, ``jl2_victim_buf``, ``jl2_snoop`` and ``jl2_core_if`` were
-not run, because their RTL was being restructured, and the top was not run,
-because it needs every block. No figure of the top and no path between
-blocks has been measured.
+The second attempt hardened every block by ``make pnr-block-<unit>`` with
+``FLOW_CORES=1`` (``jl2_req_pipe`` with 2), on the RTL of commit 5b38002,
+with the settings of sections 7.1 and 7.2. The runs shared three processor
+cores, with two to nine blocks at a time, on a machine shared with other
+work. ``jl2_regs``, whose RTL has not changed since the first attempt, was
+run again and gave the same figures. The top was not run, because it needs
+every block and most blocks had not finished when the attempt ended. No
+figure of the top and no path between blocks has been measured, so the BC
+hold slack of the tile outputs of review row T5 at the top is not known.
 
 The figures of the finished blocks, printed by ``make pnr-report``, are
-listed below.
+listed below. A block missed where a figure is negative.
 
-========================= =============
-Figure                    jl2_regs
-========================= =============
-Setup slack, WC           +556.4 ps
-Hold slack, WC            +84.7 ps
-Setup slack, BC           +870.9 ps
-Hold slack, BC            +45.6 ps
-Total negative slack      0 ps
-Core area                 207.1 um2
-Utilization               49.6%
-Standard cells            961
-Macros                    0
-Power, WC                 0.072 mW
-Power, BC                 0.114 mW
-Router DRC violations     0
-Tile outputs              none
-========================= =============
+========================= ============= =============
+Figure                    jl2_regs      jl2_tag_array
+========================= ============= =============
+Setup slack, WC           +556.4 ps     +1,548.0 ps
+Hold slack, WC            +84.7 ps      +28.0 ps
+Setup slack, BC           +870.9 ps     +1,665.6 ps
+Hold slack, BC            +45.6 ps      -1.8 ps
+Total negative slack      0 ps          -9.7 ps (hold, BC)
+Core area                 207.1 um2     8,507.8 um2
+Utilization               49.6%         21.7%
+Standard cells            961           3,420
+Macros                    0             6
+Power, WC                 0.072 mW      12.500 mW
+Power, BC                 0.114 mW      12.600 mW
+Router DRC violations     0             0
+Tile outputs              none          ``core_rd_row[151:0]``,
+                                        ``snp_rd_row[151:0]``
+========================= ============= =============
 
-The other blocks reached the steps below when the runs were stopped. After
-the restructured units had landed, ``jl2_tag_array`` was taken on from its
-clock tree alone (``make pnr-block-tag_array``, ``FLOW_CORES=1``) and its
-global route failed with congestion. The earlier unit-by-unit layout routed
-it on every layer, where the blocks are now held to M5 and below.
+``jl2_tag_array`` misses hold at BC by 1.8 ps from ``snp_rd_set[0]`` to
+the read address of a snoop tag tile. The input has its minimum delay of
+40 ps, and the tile's hold check has its slow-corner value at BC
+(section 2).
+
+The other blocks reached the steps below when the attempt ended. A block
+that was stopped and run again is listed with the reason and the step at
+which its last run stood.
 
 ============== =============================== ==================================
 Block          Last step done                  State
 ============== =============================== ==================================
-jl2_fabric_if  Global route                    Stopped in detailed route
-jl2_inv_queue  Global route                    Stopped in detailed route
-jl2_tag_array  Clock tree                      Global route failed with
-                                               congestion (659 overflows on
-                                               M2 to M5), rerun alone
-jl2_data_ctrl  Floorplan                       Stopped in macro placement after
-                                               about 100 minutes
-jl2_mshr       .                               Not started, RTL being changed
-jl2_req_pipe   .                               Not started, RTL being changed
-jl2_victim_buf .                               Not started, RTL being changed
-jl2_snoop      .                               Not started, RTL being changed
-jl2_core_if    .                               Not started, RTL being changed
+jl2_core_if    Global route                    Detailed route running when the
+                                               attempt ended
+jl2_inv_queue  Global route                    Detailed route running when the
+                                               attempt ended
+jl2_fabric_if  Clock tree                      Global route running when the
+                                               attempt ended
+jl2_victim_buf Clock tree                      Stopped by GRT-0183 in hold
+                                               repair after global route (no
+                                               overflow), run again from global
+                                               route without that repair, and
+                                               running when the attempt ended
+jl2_snoop      Clock tree                      Global route at 40% stopped with
+                                               294 overflows after 20 passes,
+                                               run again at 25% from the
+                                               floorplan, global route running
+                                               when the attempt ended
+jl2_mshr       Clock tree                      Global route without overflow,
+                                               then 30 minutes in hold repair
+                                               with -98 ps setup left; run again
+                                               from global route without that
+                                               repair and stopped in it
+jl2_req_pipe   Clock tree                      Global route without overflow,
+                                               stopped in setup repair after it
+                                               at -277.8 ps (``core_rsp_reserve``)
+jl2_data_ctrl  Pin placement                   Global route at 40% stopped with
+                                               10,646 overflows after five
+                                               passes, run again at 25% and
+                                               stopped in global placement
 jl2_top        .                               Not started, needs every block
 ============== =============================== ==================================
+
+Setup slack is negative in two blocks before detailed route.
+``jl2_req_pipe`` had -241.3 ps after the clock tree, on paths that enter
+and leave the block in one cycle and so carry both port budgets (833 ps
+each). ``jl2_mshr`` had +23.3 ps after the clock tree and -98.0 ps after
+global route, at the write addresses of the far tile pair of its fill
+buffer. Neither was changed in this attempt, because the fix is in the RTL
+or in the placement of the tiles.
 
 7.5 Run time and memory
 -----------------------
@@ -462,35 +491,37 @@ jl2_top        .                               Not started, needs every block
 (``/usr/bin/time``), and ``syn/report.py`` adds the CPU time and peak memory
 that the flow logs for every step. The wall-clock times measured here are
 no guide to another machine, because the runs got a small share of the
-processors. The expected time on a machine with two free cores is derived
-from the CPU time of each step instead. A step that kept more than one core
-busy here is counted at half its CPU time, and every other step at its full
-CPU time. Most steps were starved here and used less than one core, so the
-estimate is close to the total CPU time and is an upper bound.
+processors (often a third of a core each). The expected time on a machine
+with two free cores is derived from the CPU time of each step instead. A
+step that kept more than one core busy here is counted at half its CPU
+time, and every other step at its full CPU time. Nearly every step used
+less than one core here, so the estimate is close to the total CPU time.
 
-The measured and expected figures are listed below.
+The measured and expected figures are listed below. The CPU time covers the
+steps that ended in the last run of each block. Steps of stopped runs that
+were run again are not included, and neither is a step that was still
+running, so the expected times of unfinished blocks are lower bounds.
 
-============== ========== ========== ================ ====================
-Block          Wall clock CPU, steps Largest step     Two cores, expected
-                          ended      memory
-============== ========== ========== ================ ====================
-jl2_regs       66.4 min   9.9 min    1.4 GB           10 min
-jl2_fabric_if  106 min    16.6 min   0.6 GB           over 17 min
-jl2_inv_queue  106 min    8.8 min    0.4 GB           over 9 min
-jl2_tag_array  106 min    11.2 min   0.4 GB           over 11 min
-jl2_data_ctrl  105 min    4.3 min    0.6 GB           over 4 min
-============== ========== ========== ================ ====================
+============== =========== =========== ============= ====================
+Block          Wall clock  CPU, steps  Largest step  Two cores, expected
+                           ended       memory
+============== =========== =========== ============= ====================
+jl2_regs       12.0 min    8.0 min     0.9 GB        8 min
+jl2_tag_array  102.9 min   42.8 min    2.9 GB        43 min
+jl2_core_if    .           17.3 min    0.6 GB        over 17 min
+jl2_inv_queue  .           6.9 min     0.4 GB        over 7 min
+jl2_fabric_if  .           15.1 min    0.6 GB        over 15 min
+jl2_victim_buf .           19.3 min    0.7 GB        over 19 min
+jl2_snoop      .           14.5 min    0.7 GB        over 15 min
+jl2_mshr       .           13.4 min    0.6 GB        over 13 min
+jl2_req_pipe   .           49.1 min    0.9 GB        over 49 min
+jl2_data_ctrl  .           6.0 min     0.6 GB        over 6 min
+============== =========== =========== ============= ====================
 
-The wall-clock time of a stopped block runs to the moment it was stopped,
-and its CPU time and memory cover only the steps that ended. The peak memory
-of the whole ``jl2_regs`` run was 1.4 GB (``/usr/bin/time``). The expected times of
-the stopped blocks are lower bounds.
-
-Before the blocks were finished, the top flow was checked on a test top
-holding ``jl2_regs`` alone, through synthesis and floorplan. The block
-instance was mapped to the block's Liberty cell, each corner read its own
-model, and the port delays of the top were given from the clock pin of the
-block.
+The wall-clock time is that of the last run of each block, from its start
+to its end or to the end of the attempt. The largest step of
+``jl2_tag_array`` was its detailed route (2.9 GB). The peak memory of all
+block runs together stayed under 9 GB.
 
 8 MSHR file area
 ================
