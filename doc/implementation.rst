@@ -449,40 +449,58 @@ jl2_core_if    Global route                    Detailed route running when the
                                                attempt ended
 jl2_inv_queue  Global route                    Detailed route running when the
                                                attempt ended
-jl2_fabric_if  Clock tree                      Global route running when the
+jl2_fabric_if  Global route                    Detailed route running when the
                                                attempt ended
-jl2_victim_buf Clock tree                      Stopped by GRT-0183 in hold
-                                               repair after global route (no
-                                               overflow), run again from global
-                                               route without that repair, and
-                                               running when the attempt ended
-jl2_snoop      Clock tree                      Global route at 40% stopped with
-                                               294 overflows after 20 passes,
-                                               run again at 25% from the
-                                               floorplan, global route running
-                                               when the attempt ended
-jl2_mshr       Clock tree                      Global route without overflow,
-                                               then 30 minutes in hold repair
-                                               with -98 ps setup left; run again
+jl2_snoop      Global route, no overflow       Global route at 40% stopped with
+                                               294 overflows after 20 passes.
+                                               Run again at 25% from the
+                                               floorplan, routed after six
+                                               passes, stopped in detailed route
+jl2_victim_buf Global route, no overflow       Hold repair after global route
+                                               stopped with GRT-0183. Run again
                                                from global route without that
-                                               repair and stopped in it
+                                               repair, stopped in detailed route
+jl2_mshr       Clock tree                      Global route without overflow,
+                                               then over 30 minutes in hold
+                                               repair. Run again from global
+                                               route without that repair,
+                                               stopped in it
 jl2_req_pipe   Clock tree                      Global route without overflow,
                                                stopped in setup repair after it
-                                               at -277.8 ps (``core_rsp_reserve``)
 jl2_data_ctrl  Pin placement                   Global route at 40% stopped with
                                                10,646 overflows after five
-                                               passes, run again at 25% and
+                                               passes. Run again at 25%,
                                                stopped in global placement
 jl2_top        .                               Not started, needs every block
 ============== =============================== ==================================
 
-Setup slack is negative in two blocks before detailed route.
-``jl2_req_pipe`` had -241.3 ps after the clock tree, on paths that enter
-and leave the block in one cycle and so carry both port budgets (833 ps
-each). ``jl2_mshr`` had +23.3 ps after the clock tree and -98.0 ps after
-global route, at the write addresses of the far tile pair of its fill
-buffer. Neither was changed in this attempt, because the fix is in the RTL
-or in the placement of the tiles.
+Near the end of the attempt the blocks that could not finish were stopped,
+so that the three nearest to the end of detailed route had the processor
+cores to themselves. The 25% setting of ``jl2_snoop`` is therefore shown to
+work through global route only, and the settings of ``jl2_data_ctrl`` have
+not been tried beyond placement.
+
+Timing misses seen before detailed route are listed below. None has been
+fixed in this attempt. Setup slack is given at WC and hold slack as the
+worst of both corners.
+
+============== ====================== ==========================================
+Block          Slack                  Where
+============== ====================== ==========================================
+jl2_req_pipe   -241.3 ps after the    Paths that enter and leave the block in
+               clock tree, -277.8 ps  one cycle (``core_rsp_reserve``), which
+               after setup repair     carry both port budgets (833 ps each).
+                                      They need a change of the RTL.
+jl2_mshr       -98.0 ps after global  Write addresses of the far tile pair of
+               route (+23.3 ps after  the fill buffer. A tile placement that
+               the clock tree)        keeps both pairs near the address logic
+                                      was not tried.
+jl2_victim_buf Hold -31.5 ps after    Tile write data, left by the run without
+               global route           repair after global route
+jl2_snoop      Hold -14.2 ps after    Left by the run without repair after
+               global route           global route
+============== ====================== ==========================================
+
 
 7.5 Run time and memory
 -----------------------
@@ -511,11 +529,11 @@ jl2_tag_array  102.9 min   42.8 min    2.9 GB        43 min
 jl2_core_if    .           17.3 min    0.6 GB        over 17 min
 jl2_inv_queue  .           6.9 min     0.4 GB        over 7 min
 jl2_fabric_if  .           15.1 min    0.6 GB        over 15 min
-jl2_victim_buf .           19.3 min    0.7 GB        over 19 min
-jl2_snoop      .           14.5 min    0.7 GB        over 15 min
-jl2_mshr       .           13.4 min    0.6 GB        over 13 min
-jl2_req_pipe   .           49.1 min    0.9 GB        over 49 min
-jl2_data_ctrl  .           6.0 min     0.6 GB        over 6 min
+jl2_victim_buf 50 min      19.3 min    0.7 GB        over 19 min
+jl2_snoop      76 min      25.8 min    0.8 GB        over 26 min
+jl2_mshr       34 min      13.4 min    0.6 GB        over 13 min
+jl2_req_pipe   148 min     49.1 min    0.9 GB        over 49 min
+jl2_data_ctrl  42 min      6.0 min     0.6 GB        over 6 min
 ============== =========== =========== ============= ====================
 
 The wall-clock time is that of the last run of each block, from its start
