@@ -303,7 +303,14 @@ connect them to these pins, and route its own signals over the block on M6
 and M7. This is the arrangement of the platform's block grid, with a grid
 added for the M4 power pins of the tiles. Pins are placed on M4 and M5, one
 track apart. Synthesis uses the ABC area script. The core is sized for 40%
-utilization, except in ``jl2_tag_array``.
+utilization, except where section 7.1 gives another figure.
+
+Timing is repaired after placement and after the clock tree, but not after
+global route (``SKIP_INCREMENTAL_REPAIR``). That repair reroutes every net
+that it touches at once. In ``jl2_mshr`` it spent over 30 minutes in its
+hold pass, and in ``jl2_victim_buf`` it stopped the flow with GRT-0183
+(heap underflow during 3D maze routing). Hold violations that only the
+global-route parasitics show are therefore left in the block (section 7.4).
 
 The tiles are placed by ``syn/tile_place.tcl``, which the flow reads before
 its macro placer (``MACRO_PLACEMENT_TCL``), so the macro placer finds every
