@@ -419,31 +419,35 @@ figure of the top and no path between blocks has been measured, so the BC
 hold slack of the tile outputs of review row T5 at the top is not known.
 
 The figures of the finished blocks, printed by ``make pnr-report``, are
-listed below. A block missed where a figure is negative.
+listed below.
 
-========================= ============= =============
-Figure                    jl2_regs      jl2_tag_array
-========================= ============= =============
-Setup slack, WC           +556.4 ps     +1,548.0 ps
-Hold slack, WC            +84.7 ps      +28.0 ps
-Setup slack, BC           +870.9 ps     +1,665.6 ps
-Hold slack, BC            +45.6 ps      -1.8 ps
-Total negative slack      0 ps          -9.7 ps (hold, BC)
-Core area                 207.1 um2     8,507.8 um2
-Utilization               49.6%         21.7%
-Standard cells            961           3,420
-Macros                    0             6
-Power, WC                 0.072 mW      12.500 mW
-Power, BC                 0.114 mW      12.600 mW
-Router DRC violations     0             0
-Tile outputs              none          ``core_rd_row[151:0]``,
-                                        ``snp_rd_row[151:0]``
-========================= ============= =============
+========================= ============= ============= =============
+Figure                    jl2_regs      jl2_inv_queue jl2_tag_array
+========================= ============= ============= =============
+Setup slack, WC           +556.4 ps     +949.5 ps     +1,548.0 ps
+Hold slack, WC            +84.7 ps      +68.5 ps      +28.0 ps
+Setup slack, BC           +870.9 ps     +1,040.5 ps   +1,665.6 ps
+Hold slack, BC            +45.6 ps      +46.5 ps      -1.8 ps
+Total negative slack      0 ps          0 ps          -9.7 ps (hold,
+                                                      BC)
+Core area                 207.1 um2     1,056.8 um2   8,507.8 um2
+Utilization               49.6%         44.8%         21.7%
+Standard cells            961           3,893         3,420
+Macros                    0             0             6
+Power, WC                 0.072 mW      0.456 mW      12.500 mW
+Power, BC                 0.114 mW      0.718 mW      12.600 mW
+Router DRC violations     0             0             0
+Tile outputs              none          none          ``core_rd_row``,
+                                                      ``snp_rd_row``
+Result                    met           met           missed (hold,
+                                                      BC)
+========================= ============= ============= =============
 
 ``jl2_tag_array`` misses hold at BC by 1.8 ps from ``snp_rd_set[0]`` to
 the read address of a snoop tag tile. The input has its minimum delay of
-40 ps, and the tile's hold check has its slow-corner value at BC
-(section 2).
+40 ps, and the tile Liberty has one corner, so the hold check of the tile
+at BC uses its slow-corner value (section 2). The block went through
+repair after global route, which the later runs skip.
 
 The other blocks reached the steps below when the attempt ended. A block
 that was stopped and run again is listed with the reason and the step at
@@ -452,12 +456,10 @@ which its last run stood.
 ============== =============================== ==================================
 Block          Last step done                  State
 ============== =============================== ==================================
-jl2_core_if    Global route                    Detailed route running when the
-                                               attempt ended
-jl2_inv_queue  Global route                    Detailed route running when the
-                                               attempt ended
-jl2_fabric_if  Global route                    Detailed route running when the
-                                               attempt ended
+jl2_core_if    Global route                    Stopped in detailed route, 3,761
+                                               violations after the first pass
+jl2_fabric_if  Global route                    Stopped in detailed route, 1,920
+                                               violations after the first pass
 jl2_snoop      Global route, no overflow       Global route at 40% stopped with
                                                294 overflows after 20 passes.
                                                Run again at 25% from the
@@ -483,9 +485,10 @@ jl2_top        .                               Not started, needs every block
 
 Near the end of the attempt the blocks that could not finish were stopped,
 so that the three nearest to the end of detailed route had the processor
-cores to themselves. The 25% setting of ``jl2_snoop`` is therefore shown to
-work through global route only, and the settings of ``jl2_data_ctrl`` have
-not been tried beyond placement.
+cores to themselves, and of those only ``jl2_inv_queue`` finished. The 25%
+setting of ``jl2_snoop`` is therefore shown to work through global route
+only, and the settings of ``jl2_data_ctrl`` have not been tried beyond
+placement.
 
 Timing misses seen before detailed route are listed below. None has been
 fixed in this attempt. Setup slack is given at WC and hold slack as the
@@ -507,7 +510,6 @@ jl2_victim_buf Hold -31.5 ps after    Tile write data, left by the run without
 jl2_snoop      Hold -14.2 ps after    Left by the run without repair after
                global route           global route
 ============== ====================== ==========================================
-
 
 7.5 Run time and memory
 -----------------------
@@ -532,10 +534,10 @@ Block          Wall clock  CPU, steps  Largest step  Two cores, expected
                            ended       memory
 ============== =========== =========== ============= ====================
 jl2_regs       12.0 min    8.0 min     0.9 GB        8 min
+jl2_inv_queue  79.0 min    40.5 min    3.2 GB        40 min
 jl2_tag_array  102.9 min   42.8 min    2.9 GB        43 min
-jl2_core_if    .           17.3 min    0.6 GB        over 17 min
-jl2_inv_queue  .           6.9 min     0.4 GB        over 7 min
-jl2_fabric_if  .           15.1 min    0.6 GB        over 15 min
+jl2_core_if    127 min     17.3 min    0.6 GB        over 17 min
+jl2_fabric_if  79 min      15.1 min    0.6 GB        over 15 min
 jl2_victim_buf 50 min      19.3 min    0.7 GB        over 19 min
 jl2_snoop      76 min      25.8 min    0.8 GB        over 26 min
 jl2_mshr       34 min      13.4 min    0.6 GB        over 13 min
@@ -544,9 +546,10 @@ jl2_data_ctrl  42 min      6.0 min     0.6 GB        over 6 min
 ============== =========== =========== ============= ====================
 
 The wall-clock time is that of the last run of each block, from its start
-to its end or to the end of the attempt. The largest step of
-``jl2_tag_array`` was its detailed route (2.9 GB). The peak memory of all
-block runs together stayed under 9 GB.
+to its end or to the moment it was stopped. The largest steps were the
+detailed routes (2.9 GB in ``jl2_tag_array``, 3.2 GB in ``jl2_inv_queue``).
+The memory of all block runs together, sampled every 30 seconds, peaked at
+9.9 GB.
 
 8 MSHR file area
 ================
