@@ -270,10 +270,14 @@ Block          Tiles                          Own settings
 ============== ============================== =================================
 jl2_req_pipe   7 ``fakeregfile_32x46``        .
 jl2_mshr       12 ``fakeregfile_32x46``       .
-jl2_data_ctrl  32 ``fakeregfile_128x64``      .
-jl2_tag_array  6 ``fakeregfile_128x64``       20% utilization
+jl2_data_ctrl  32 ``fakeregfile_128x64``      Tiles in columns of four, 25%
+                                              utilization, pins on the top
+                                              and bottom edges
+jl2_tag_array  6 ``fakeregfile_128x64``       20% utilization, core 1.5 times
+                                              as tall as wide
 jl2_victim_buf 12 ``fakeregfile_32x46``       .
-jl2_snoop      24 ``fakeregfile_32x46``       .
+jl2_snoop      24 ``fakeregfile_32x46``       Tiles in columns of four, 25%
+                                              utilization
 jl2_core_if    12 ``fakeregfile_32x46``       .
 jl2_fabric_if  none                           .
 jl2_inv_queue  none                           .
@@ -299,8 +303,48 @@ connect them to these pins, and route its own signals over the block on M6
 and M7. This is the arrangement of the platform's block grid, with a grid
 added for the M4 power pins of the tiles. Pins are placed on M4 and M5, one
 track apart. Synthesis uses the ABC area script. The core is sized for 40%
-utilization, except in ``jl2_tag_array``, whose six tiles did not fit a die
-at 40%.
+utilization, except where section 7.1 gives another figure.
+
+Timing is repaired after placement and after the clock tree, but not after
+global route (``SKIP_INCREMENTAL_REPAIR``). That repair reroutes every net
+that it touches at once. In ``jl2_mshr`` it spent over 30 minutes in its
+hold pass, and in ``jl2_victim_buf`` it stopped the flow with GRT-0183
+(heap underflow during 3D maze routing). Hold violations that only the
+global-route parasitics show are therefore left in the block (section 7.4).
+
+The tiles are placed by ``syn/tile_place.tcl``, which the flow reads before
+its macro placer (``MACRO_PLACEMENT_TCL``), so the macro placer finds every
+tile placed and has nothing to do. On the 32 tiles of ``jl2_data_ctrl`` the
+macro placer had run for about 100 minutes without a result. Every signal
+pin of a register-file tile is on its left edge, on M4. The script stands
+the tiles in columns, two columns back to back (R0 and MY) with 0.5 um
+between them, so the pins of each column face a channel of standard cells.
+The pairs are spread evenly across the core and centred in its height.
+Tiles are taken in the order of their names, so the tiles of one RAM fill
+one column pair where its tile count allows. A column holds three tiles by
+default (``JL2_TILE_COLUMN``). In ``jl2_data_ctrl`` a column holds four, so
+each bank (two rows of four tiles) fills one pair. In ``jl2_snoop`` a column
+holds four, because in columns of three the 24 tiles left channels of only
+12 um.
+
+A tile obstructs M1 to M4 over its whole area. With the block routed on M5
+and below, only vertical wires (M5) can cross a tile, so a column of tiles
+is a wall for horizontal wires, which must pass at its ends. The tile
+placement and the core size of each block are chosen with this in mind.
+
+``jl2_tag_array`` had failed global route with 659 overflows on M2 to M5
+with the macro placer's tile placement at 20% utilization. With each tag
+copy (three tiles) in one column of a single pair, it routes with no
+overflow and 5.2% of the routing resources used. The two columns of
+33.6 um tiles need a core 1.5 times as tall as it is wide at 20%.
+``jl2_snoop`` at 40% still had 294 overflows after 20 of the 30 extra
+passes of global route, at the ends of its tile columns, and
+``jl2_data_ctrl`` at 40% had 10,646 after five passes, nearly all of them
+horizontal wires across its four tile pairs. Both were stopped and run
+again at 25% utilization, ``jl2_data_ctrl`` with its pins on the top and
+bottom edges only (``PLACE_PINS_ARGS``), so that the wires to its pins run
+along the channels. Neither the clock, the SDC nor the routing layers were
+changed.
 
 7.3 Top
 -------
@@ -364,59 +408,108 @@ RTL of commit d7e4256.
 7.4 Results
 -----------
 
-The blocks whose RTL was not being changed were hardened by
-``make pnr-block-<unit>`` with ``FLOW_CORES=3``, four or five at a time, on
-the RTL of commit d7e4256, on a machine shared with other work whose load
-average stayed between 20 and 70 on eight cores. ``jl2_mshr``,
-``jl2_req_pipe``, ``jl2_victim_buf``, ``jl2_snoop`` and ``jl2_core_if`` were
-not run, because their RTL was being restructured, and the top was not run,
-because it needs every block. No figure of the top and no path between
-blocks has been measured.
+The second attempt hardened every block by ``make pnr-block-<unit>`` with
+``FLOW_CORES=1`` (``jl2_req_pipe`` with 2), on the RTL of commit 5b38002,
+with the settings of sections 7.1 and 7.2. The runs shared three processor
+cores, with two to nine blocks at a time, on a machine shared with other
+work. ``jl2_regs``, whose RTL has not changed since the first attempt, was
+run again and gave the same figures. The top was not run, because it needs
+every block and most blocks had not finished when the attempt ended. No
+figure of the top and no path between blocks has been measured, so the BC
+hold slack of the tile outputs of review row T5 at the top is not known.
 
 The figures of the finished blocks, printed by ``make pnr-report``, are
 listed below.
 
-========================= =============
-Figure                    jl2_regs
-========================= =============
-Setup slack, WC           +556.4 ps
-Hold slack, WC            +84.7 ps
-Setup slack, BC           +870.9 ps
-Hold slack, BC            +45.6 ps
-Total negative slack      0 ps
-Core area                 207.1 um2
-Utilization               49.6%
-Standard cells            961
-Macros                    0
-Power, WC                 0.072 mW
-Power, BC                 0.114 mW
-Router DRC violations     0
-Tile outputs              none
-========================= =============
+========================= ============= ============= =============
+Figure                    jl2_regs      jl2_inv_queue jl2_tag_array
+========================= ============= ============= =============
+Setup slack, WC           +556.4 ps     +949.5 ps     +1,548.0 ps
+Hold slack, WC            +84.7 ps      +68.5 ps      +28.0 ps
+Setup slack, BC           +870.9 ps     +1,040.5 ps   +1,665.6 ps
+Hold slack, BC            +45.6 ps      +46.5 ps      -1.8 ps
+Total negative slack      0 ps          0 ps          -9.7 ps (hold,
+                                                      BC)
+Core area                 207.1 um2     1,056.8 um2   8,507.8 um2
+Utilization               49.6%         44.8%         21.7%
+Standard cells            961           3,893         3,420
+Macros                    0             0             6
+Power, WC                 0.072 mW      0.456 mW      12.500 mW
+Power, BC                 0.114 mW      0.718 mW      12.600 mW
+Router DRC violations     0             0             0
+Tile outputs              none          none          ``core_rd_row``,
+                                                      ``snp_rd_row``
+Result                    met           met           missed (hold,
+                                                      BC)
+========================= ============= ============= =============
 
-The other blocks reached the steps below when the runs were stopped. After
-the restructured units had landed, ``jl2_tag_array`` was taken on from its
-clock tree alone (``make pnr-block-tag_array``, ``FLOW_CORES=1``) and its
-global route failed with congestion. The earlier unit-by-unit layout routed
-it on every layer, where the blocks are now held to M5 and below.
+``jl2_tag_array`` misses hold at BC by 1.8 ps from ``snp_rd_set[0]`` to
+the read address of a snoop tag tile. The input has its minimum delay of
+40 ps, and the tile Liberty has one corner, so the hold check of the tile
+at BC uses its slow-corner value (section 2). The block went through
+repair after global route, which the later runs skip.
+
+The other blocks reached the steps below when the attempt ended. A block
+that was stopped and run again is listed with the reason and the step at
+which its last run stood.
 
 ============== =============================== ==================================
 Block          Last step done                  State
 ============== =============================== ==================================
-jl2_fabric_if  Global route                    Stopped in detailed route
-jl2_inv_queue  Global route                    Stopped in detailed route
-jl2_tag_array  Clock tree                      Global route failed with
-                                               congestion (659 overflows on
-                                               M2 to M5), rerun alone
-jl2_data_ctrl  Floorplan                       Stopped in macro placement after
-                                               about 100 minutes
-jl2_mshr       .                               Not started, RTL being changed
-jl2_req_pipe   .                               Not started, RTL being changed
-jl2_victim_buf .                               Not started, RTL being changed
-jl2_snoop      .                               Not started, RTL being changed
-jl2_core_if    .                               Not started, RTL being changed
+jl2_core_if    Global route                    Stopped in detailed route, 3,761
+                                               violations after the first pass
+jl2_fabric_if  Global route                    Stopped in detailed route, 1,920
+                                               violations after the first pass
+jl2_snoop      Global route, no overflow       Global route at 40% stopped with
+                                               294 overflows after 20 passes.
+                                               Run again at 25% from the
+                                               floorplan, routed after six
+                                               passes, stopped in detailed route
+jl2_victim_buf Global route, no overflow       Hold repair after global route
+                                               stopped with GRT-0183. Run again
+                                               from global route without that
+                                               repair, stopped in detailed route
+jl2_mshr       Clock tree                      Global route without overflow,
+                                               then over 30 minutes in hold
+                                               repair. Run again from global
+                                               route without that repair,
+                                               stopped in it
+jl2_req_pipe   Clock tree                      Global route without overflow,
+                                               stopped in setup repair after it
+jl2_data_ctrl  Pin placement                   Global route at 40% stopped with
+                                               10,646 overflows after five
+                                               passes. Run again at 25%,
+                                               stopped in global placement
 jl2_top        .                               Not started, needs every block
 ============== =============================== ==================================
+
+Near the end of the attempt the blocks that could not finish were stopped,
+so that the three nearest to the end of detailed route had the processor
+cores to themselves, and of those only ``jl2_inv_queue`` finished. The 25%
+setting of ``jl2_snoop`` is therefore shown to work through global route
+only, and the settings of ``jl2_data_ctrl`` have not been tried beyond
+placement.
+
+Timing misses seen before detailed route are listed below. None has been
+fixed in this attempt. Setup slack is given at WC and hold slack as the
+worst of both corners.
+
+============== ====================== ==========================================
+Block          Slack                  Where
+============== ====================== ==========================================
+jl2_req_pipe   -241.3 ps after the    Paths that enter and leave the block in
+               clock tree, -277.8 ps  one cycle (``core_rsp_reserve``), which
+               after setup repair     carry both port budgets (833 ps each).
+                                      They need a change of the RTL.
+jl2_mshr       -98.0 ps after global  Write addresses of the far tile pair of
+               route (+23.3 ps after  the fill buffer. A tile placement that
+               the clock tree)        keeps both pairs near the address logic
+                                      was not tried.
+jl2_victim_buf Hold -31.5 ps after    Tile write data, left by the run without
+               global route           repair after global route
+jl2_snoop      Hold -14.2 ps after    Left by the run without repair after
+               global route           global route
+============== ====================== ==========================================
 
 7.5 Run time and memory
 -----------------------
@@ -425,35 +518,38 @@ jl2_top        .                               Not started, needs every block
 (``/usr/bin/time``), and ``syn/report.py`` adds the CPU time and peak memory
 that the flow logs for every step. The wall-clock times measured here are
 no guide to another machine, because the runs got a small share of the
-processors. The expected time on a machine with two free cores is derived
-from the CPU time of each step instead. A step that kept more than one core
-busy here is counted at half its CPU time, and every other step at its full
-CPU time. Most steps were starved here and used less than one core, so the
-estimate is close to the total CPU time and is an upper bound.
+processors (often a third of a core each). The expected time on a machine
+with two free cores is derived from the CPU time of each step instead. A
+step that kept more than one core busy here is counted at half its CPU
+time, and every other step at its full CPU time. Nearly every step used
+less than one core here, so the estimate is close to the total CPU time.
 
-The measured and expected figures are listed below.
+The measured and expected figures are listed below. The CPU time covers the
+steps that ended in the last run of each block. Steps of stopped runs that
+were run again are not included, and neither is a step that was still
+running, so the expected times of unfinished blocks are lower bounds.
 
-============== ========== ========== ================ ====================
-Block          Wall clock CPU, steps Largest step     Two cores, expected
-                          ended      memory
-============== ========== ========== ================ ====================
-jl2_regs       66.4 min   9.9 min    1.4 GB           10 min
-jl2_fabric_if  106 min    16.6 min   0.6 GB           over 17 min
-jl2_inv_queue  106 min    8.8 min    0.4 GB           over 9 min
-jl2_tag_array  106 min    11.2 min   0.4 GB           over 11 min
-jl2_data_ctrl  105 min    4.3 min    0.6 GB           over 4 min
-============== ========== ========== ================ ====================
+============== =========== =========== ============= ====================
+Block          Wall clock  CPU, steps  Largest step  Two cores, expected
+                           ended       memory
+============== =========== =========== ============= ====================
+jl2_regs       12.0 min    8.0 min     0.9 GB        8 min
+jl2_inv_queue  79.0 min    40.5 min    3.2 GB        40 min
+jl2_tag_array  102.9 min   42.8 min    2.9 GB        43 min
+jl2_core_if    127 min     17.3 min    0.6 GB        over 17 min
+jl2_fabric_if  79 min      15.1 min    0.6 GB        over 15 min
+jl2_victim_buf 50 min      19.3 min    0.7 GB        over 19 min
+jl2_snoop      76 min      25.8 min    0.8 GB        over 26 min
+jl2_mshr       34 min      13.4 min    0.6 GB        over 13 min
+jl2_req_pipe   148 min     49.1 min    0.9 GB        over 49 min
+jl2_data_ctrl  42 min      6.0 min     0.6 GB        over 6 min
+============== =========== =========== ============= ====================
 
-The wall-clock time of a stopped block runs to the moment it was stopped,
-and its CPU time and memory cover only the steps that ended. The peak memory
-of the whole ``jl2_regs`` run was 1.4 GB (``/usr/bin/time``). The expected times of
-the stopped blocks are lower bounds.
-
-Before the blocks were finished, the top flow was checked on a test top
-holding ``jl2_regs`` alone, through synthesis and floorplan. The block
-instance was mapped to the block's Liberty cell, each corner read its own
-model, and the port delays of the top were given from the clock pin of the
-block.
+The wall-clock time is that of the last run of each block, from its start
+to its end or to the moment it was stopped. The largest steps were the
+detailed routes (2.9 GB in ``jl2_tag_array``, 3.2 GB in ``jl2_inv_queue``).
+The memory of all block runs together, sampled every 30 seconds, peaked at
+9.9 GB.
 
 8 MSHR file area
 ================

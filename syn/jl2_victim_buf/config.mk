@@ -5,3 +5,4 @@
 override JL2_UNIT = victim_buf
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../jl2_block.mk
+
