@@ -110,7 +110,7 @@ L2   A 64-byte load miss waiting to install was   serious  An install that waits
 ==== ============================================ ======== ======================================== ==========================
 
 2 Storage and layout change
-==========================
+===========================
 ==== ============================================ ======== ======================================== ==========================
 ID   Failing case                                 Severity Fix                                      Test or run
 ==== ============================================ ======== ======================================== ==========================
@@ -137,11 +137,11 @@ T4   Two writers of the snoop data slots in one   serious  One tile per writer, 
 T5   The register-file Liberty has one corner, so serious  Open. Tile outputs are to be registered  Read from the RTL of
      a block output driven from a tile has the             in flops before they leave a block.      d7e4256 (implementation
      slow-corner tile delay in the block's BC              Registering ``rd_data0`` and             section 7.3). ``make pnr``
-     model, and hold between blocks is checked             ``rd_data1`` adds a cycle to the load    lists them for every
-     at BC with it. ``jl2_tag_array`` drives               hit, which is at its 5-cycle limit,      hardened block, and has
-     ``core_rd_row`` and ``snp_rd_row`` straight           so that change needs a review of its     not yet finished one with
-     from its tiles, ``jl2_mshr``                          own                                      tiles
-     ``fill_rd_data`` and ``jl2_data_ctrl``
+     model, and hold between blocks is checked             ``rd_data1`` adds a cycle to the load    hardened jl2_tag_array
+     at BC with it. ``jl2_tag_array`` drives               hit, which is at its 5-cycle limit,      with tiles, which misses
+     ``core_rd_row`` and ``snp_rd_row`` straight           so that change needs a review of its     BC hold by 1.8 ps at a
+     from its tiles, ``jl2_mshr``                          own                                      tile read address. The
+     ``fill_rd_data`` and ``jl2_data_ctrl``                                                         top was not assembled
      ``rd_data0`` and ``rd_data1`` through
      selects only
 ==== ============================================ ======== ======================================== ==========================

@@ -146,22 +146,29 @@ against 2,778 ps, before placement.
 The worst path of both builds is the combinational APB read from
 `s_apb_paddr` to `s_apb_prdata`.
 
-The blocks of `make pnr` reached the steps below (`make pnr-report`).
-`jl2_regs` was hardened on the RTL of d7e4256, which did not change it.
+The blocks of `make pnr` reached the steps below, on the RTL of 5b38002
+(`make pnr-report` for the finished blocks, the flow logs for the others).
+Three of the ten blocks are finished, so the top was not assembled.
 
-| Block | Last step done | Setup slack WC / BC | Hold slack WC / BC | Power WC | DRC |
-|---|---|---|---|---|---|
-| `jl2_regs` | GDS and abstract | +556.4 / +870.9 ps | +84.7 / +45.6 ps | 0.072 mW | 0 |
-| `jl2_fabric_if`, `jl2_inv_queue` | global route (+342.6, +945.0 ps setup), stopped in detailed route | | | | |
-| `jl2_tag_array` | clock tree; global route failed with congestion | | | | |
-| `jl2_data_ctrl` | floorplan, stopped in macro placement | | | | |
-| the five restructured units, `jl2_top` | not run | | | | |
+| Block | Step reached | Setup slack WC / BC | Hold slack WC / BC | Core area, utilization | Cells, macros | Power WC | DRC |
+|---|---|---|---|---|---|---|---|
+| `jl2_regs` | GDS and models | +556.4 / +870.9 ps | +84.7 / +45.6 ps | 207.1 um2, 49.6% | 961, 0 | 0.072 mW | 0 |
+| `jl2_inv_queue` | GDS and models | +949.5 / +1,040.5 ps | +68.5 / +46.5 ps | 1,056.8 um2, 44.8% | 3,893, 0 | 0.456 mW | 0 |
+| `jl2_tag_array` | GDS and models, hold missed at BC | +1,548.0 / +1,665.6 ps | +28.0 / -1.8 ps (TNS -9.7 ps) | 8,507.8 um2, 21.7% | 3,420, 6 | 12.5 mW | 0 |
+| `jl2_core_if` | stopped in detailed route (3,761 violations after the first pass) | +624.8 ps after global route | | | | | |
+| `jl2_fabric_if` | stopped in detailed route (1,920 violations after the first pass) | +342.6 ps after global route | | | | | |
+| `jl2_snoop` | stopped in detailed route | +155.6 ps after global route | -14.2 ps after global route | | | | |
+| `jl2_victim_buf` | stopped in detailed route | +741.3 ps after global route | -31.5 ps after global route | | | | |
+| `jl2_mshr` | stopped in global route | -98.0 ps after global route | | | | | |
+| `jl2_req_pipe` | stopped in repair after global route | -277.8 ps | | | | | |
+| `jl2_data_ctrl` | stopped in global placement | | | | | | |
+| `jl2_top` | not run | | | | | | |
 
 Other runs, each with its target:
 
 | Run | Result |
 |---|---|
-| `make test` | On this release's tree the 95 runs of build one pass, among them the new tests of `dv/tests/tiles.list`. The run of all nine builds did not finish before the release. On the tree before the last two commits (a register-file model that kept each row in a register of its own, and the fill-storm miss stream) 126 of the 181 runs were run and passed, except `fence_mp` and `fence_mp_nofence` on two, which ran into the runner's 600 s limit under that slower model. Previous release: 221 tests, 220 passed, 1 failed (`tiny/rand_2c +IQ_LOAD`, listed), in `.ci/run` of aa86204 |
+| `make test` | 234 runs on nine builds: 233 passed, 1 failed (`tiny/rand_2c +IQ_LOAD`, listed), in `.ci/run` of 75c7e38 on two cores |
 | `make model` | four rumur runs of the previous release pass with no error and no deadlock: protocol at three caches and two lines with two open transactions (4,418,602 states), one line, a pair, and the pipeline (2,941,384 states). `make model-full` (three caches, two lines, every feature on) found no error but did not finish: 23.8 million states after 4,907 s at two open transactions |
 | `make formal` | "no message for a queued line" proved by k-induction (depth 6). Single ownership, dirty data once and the MSHR retire bound undecided: every property and all 15 harness invariants hold to depth 20 from reset, the induction step of single ownership fails at length 3, and abc pdr gave no result in 6,387 s. Run on the RTL of d7e4256 |
 | bound SVA | each of the four properties runs as a bound assertion in `make test`, and each was seen failing on a broken copy of this release's RTL, listed in `doc/verification.rst` section 6 |
@@ -176,14 +183,29 @@ Other runs, each with its target:
 
 ## Known issues
 
-- `make pnr` is now a hierarchical layout of the whole `jl2_top`, and this
-  is its first attempt. One block is finished and met (`jl2_regs`).
-  `jl2_inv_queue` and `jl2_fabric_if` reached global route with positive
-  setup slack, `jl2_data_ctrl` its floorplan, and `jl2_tag_array` failed
-  global route with congestion (659 overflows) once block routing was held
-  to M5 and below, which the earlier unit-by-unit run did not do. The five
-  restructured units and the top have not been run, so no path between
-  blocks is timed and the layout has no sign-off figure.
+- `make pnr` misses its goal after its second attempt: three of ten blocks
+  are hardened (`jl2_regs`, `jl2_inv_queue`, `jl2_tag_array`), the top was
+  never assembled, and no path between blocks has been timed. Best figures
+  are in the table above. The misses are:
+  - `jl2_tag_array` misses hold at BC by 1.8 ps (TNS -9.7 ps), from
+    `snp_rd_set[0]` to a tile read address, with the tile's one-corner
+    hold value.
+  - `jl2_req_pipe` misses setup by 277.8 ps on paths that enter and
+    leave the block in one cycle (`core_rsp_reserve`), which carry both
+    833 ps port budgets. Registering them is an RTL change.
+  - `jl2_mshr` misses setup by 98.0 ps after global route at far tile
+    write addresses, with the two fill-buffer beats placed on opposite
+    sides of the block by the tile placement script.
+  - `jl2_core_if`, `jl2_fabric_if`, `jl2_snoop` and `jl2_victim_buf` were
+    stopped in detailed route, `jl2_data_ctrl` in global placement at 25%
+    utilization, a setting that has not reached routing.
+  - Timing repair after global route is off in every block, because it
+    ran over 30 minutes in `jl2_mshr` and crashed in `jl2_victim_buf`
+    (GRT-0183), so `jl2_snoop` and `jl2_victim_buf` left global route with
+    hold misses of 14.2 and 31.5 ps.
+  - In the flow's block mode the input and output paths of a block may
+    each take 70% of the cycle, so paths between blocks can miss at the
+    top even where every block meets.
 - Review row T5 is open. The register-file Liberty has one corner, and
   `jl2_tag_array` (`core_rd_row`, `snp_rd_row`), `jl2_data_ctrl`
   (`rd_data0`, `rd_data1`) and `jl2_mshr` (`fill_rd_data`) drive block
@@ -277,13 +299,9 @@ Other runs, each with its target:
 - Small arrays of the small and formal builds (two rows) map to tiles under
   the flop limit of 384 bits, where flops would be smaller. Those builds
   are simulated and proved only.
-- `.ci/run` runs lint, test and elab. On a clean clone of d7e4256 with an
-  empty HOME under `taskset -c 0,1` (two cores) it passed in 3,210 s (lint
-  33 s, test 3,147 s, elab 24 s), inside the 60-minute limit. Since then the
-  test program is compiled at the run-once level, which took build one from
-  404 to 272 CPU-seconds of compiling and makes its runs about half again
-  as long, and this release adds tests, checkers and a byte-exact reference
-  model. The same measurement on this release's tree was spoiled by another
-  run on the same two cores and stopped, so this release's 2-core figure is
-  not known. Lint, test and elab still take well over the aim of ten
-  minutes.
+- Lint, test and elab take 36 minutes on two cores, well over the aim of
+  ten minutes. `.ci/run` on a clean clone of 75c7e38 with an empty HOME
+  under `taskset -c 0,1` passed in 2,175 s (lint 26 s, test 2,137 s, elab
+  12 s), with a layout run on three other cores of the machine. About
+  four fifths of the test time (29 of 36 minutes) is the compiling of the
+  nine testbench builds.
