@@ -2221,7 +2221,7 @@ FENCE. Seeds 101 to 103 of fence_mp were stopped by the 3,600 s limit
 after about 420 s of processor time each, with nothing printed, so they
 give no result, and ``dv/tb/run_tests.sh`` counts them as failed. Seeds
 104 and 105 of both tests were stopped early, because they could no
-longer finish in the session. On the RTL of commit 58e2d10, built
+longer finish before the release. On the RTL of commit 58e2d10, built
 without C++ optimization, each of these runs took about 2,000 s.
 The 156 runs of the other seven builds were not run on this RTL. No run
 failed a check, so nothing was added to ``dv/tests/known_failures.txt``.
