@@ -2223,8 +2223,31 @@ give no result, and ``dv/tb/run_tests.sh`` counts them as failed. Seeds
 104 and 105 of both tests were stopped early, because they could no
 longer finish before the release. On the RTL of commit 58e2d10, built
 without C++ optimization, each of these runs took about 2,000 s.
-The 156 runs of the other seven builds were not run on this RTL. No run
-failed a check, so nothing was added to ``dv/tests/known_failures.txt``.
+The 156 runs of the other seven builds were not run in that attempt. No
+run failed a check, so nothing was added to ``dv/tests/known_failures.txt``.
+
+The three lists were then run again by ``dv/tb/run_tests.sh`` with seven
+runs at a time on the nine testbench builds of the ``.ci/run`` clone of
+commit 75c7e38 (same RTL, register-file model with 32-bit power-up
+draws), with a 3,000 s limit per run, beside coverage builds on the same host.
+In 20 minutes 144 of the 182 runs finished and passed, and none failed. Every
+run of ``dv/tests/rand_long.list`` without ``+IQ_LOAD`` and every run of
+``dv/tests/maint_long.list`` passed, as did fence_mp seeds 101 to 105 and
+fence_mp_nofence seeds 101 and 102 on two. The 38 runs still running or
+waiting when the run was stopped are listed below. They have no result.
+
+==================================== ======== ============
+Build and test                       Seeds    Not finished
+==================================== ======== ============
+two rand_2c +IQ_LOAD +OPS=3000       101-105  5
+two fence_mp_nofence                 103-105  3
+iq1 rand_2c +IQ_LOAD                 3 seeds  3
+iq1, small, sets4k fence_mp          3 each   9
+iq1, small, sets4k fence_mp_nofence  3 each   9
+sets64 rand_4c +IQ_LOAD              3 seeds  3
+sets4k rand_2c +IQ_LOAD              3 seeds  3
+tiny rand_2c +IQ_LOAD                3 seeds  3
+==================================== ======== ============
 
 The runs below were made on earlier RTL. ``dv/tb/run_tests.sh`` was run
 with the regression lists

@@ -174,8 +174,8 @@ Other runs, each with its target:
 | bound SVA | each of the four properties runs as a bound assertion in `make test`, and each was seen failing on a broken copy of this release's RTL, listed in `doc/verification.rst` section 6 |
 | `make formal-book` | the MSHR book invariant of `jl2_req_book` passes k-induction (depth 12) and abc pdr |
 | `make miter` | mutant row 24 proved by reset convergence (all 1,361 registers equal two cycles after reset, 244 s of solver time, 3.3 GB), formal build only. The target now reads the sources with FORMAL defined, which it needs since the register-file model fills its rows at power-up |
-| `make coverage` (one, two, small, tiny; RTL of 35d1fae) | 99.1% of RTL lines, 97.8% of branches, 126 of 132 cover bins; the lines not reached and their reasons are in `doc/verification.rst`. On this release's RTL it was started on all nine builds and stopped before any build had compiled, so there is no figure for this RTL |
-| `make regress` (rand and maint lists) | previous release: 117 runs passed, 0 failed (105 long seeds over six builds and 12 long maintenance runs, clean clone of f87da75), the fence list not run. This release (RTL of 5b38002), build two only: 19 runs passed (`rand_2c` and `rand_2c +IQ_LOAD` seeds 101 to 105, `maint_queued` and `maint_cross` seeds 3 to 5, `fence_mp_nofence` seeds 101 to 103 with 3,632 to 3,706 reorderings each), `fence_mp` seeds 101 to 103 were stopped by the 3,600 s wall-clock limit after about 420 s of processor time on an overloaded machine (counted as failed, no check failed), and seeds 104 and 105 of both fence tests and the other seven builds were not run |
+| `make coverage` | RTL of 81c274e, build one alone (`COV_CONFIGS=one`): 96.9% of RTL lines (2,188 of 2,258), 94.1% of branches (817 of 868), 96 of 132 cover points, all 96 runs passed; the cover points missed are snoop and multi-cache cases that one cache cannot meet. The nine-build run was not made on this RTL. Previous figures (one, two, small, tiny; RTL of 35d1fae): 99.1% of lines, 97.8% of branches, 126 of 132 cover points, with the reasons for the lines not reached in `doc/verification.rst` |
+| `make regress` (rand, maint and fence lists) | previous release: 117 runs passed, 0 failed (clean clone of f87da75, fence list not run). This release, the three lists run by `dv/tb/run_tests.sh` on the nine builds of the `.ci/run` clone of 75c7e38: 144 of 182 runs finished in about 20 minutes, all passed (every `rand_long` run without `+IQ_LOAD`, every `maint_long` run, `fence_mp` seeds 101 to 105 and `fence_mp_nofence` 101 and 102 on two); the other 38, mostly fence seeds of iq1, small and sets4k and the `+IQ_LOAD` seeds, were stopped unfinished and have no result (`doc/verification.rst` section 11.4) |
 | `make eqy` | the planted control is found different; the earlier results for rows 24 and 26 were false passes of eqy's sat strategy and are withdrawn (the target now uses the sby strategy); row 26 differs in four of five builds |
 | `make gls` | reset and read tests passed on the layout netlist of the RTL of 5b38002 (`make synth-layout`, 122,873 cells): read compares 32 beats of 8 lines, reset finds no unknown control output in 2,265 cycles. The RTL has not changed since, only the simulation model of the register file |
 | `make miter-plru` | mutant row 26 proved unobservable on `jl2_plru` alone by abc pdr at 4 sets of 4 ways, 8 of 8 and 16 of 4, under an assumption argued in `doc/verification.rst` and not proved; the 128-set layout size was undecided after 20 minutes at frame 133 |
@@ -283,10 +283,10 @@ Other runs, each with its target:
   filled invalidation queue should drain sooner than a single entry. The
   design promotes only on a full queue, a waiting FENCE, a waiting message
   or 64 cycles of age, and the tests assume nothing else.
-- `make coverage` has no figure for this release's RTL, and `make regress`
-  ran build two only (see measured results). Under the load of this
-  release's runs, the fence regression seeds need about 500 s of
-  processor time each and ran into the 3,600 s wall-clock limit.
+- `make coverage` was measured on build one alone on this release's RTL,
+  not on the nine builds, and 38 of the 182 regression runs (fence seeds
+  of iq1, small and sets4k, and the `+IQ_LOAD` seeds) were stopped
+  unfinished (see measured results).
 - An LR merged behind another request's miss gets no CompAck hold, so its
   SC can fail when another cache writes the line (specified behaviour).
 - The reference model allows a stale read only while the reading cache
