@@ -2037,14 +2037,25 @@ from 396,539 states to 126,990.
 11.2 Coverage
 -------------
 
-No coverage figure was measured on the RTL of commit 5b38002.
-``make coverage COV_JOBS=2`` was started on that RTL for all nine builds
-and stopped after 40 minutes, when the coverage build of one had compiled
-8 of its 213 C++ files and that of two none. The shared host ran at load
-averages of 20 to 35 on 8 processors, and the regression and the
-synthesis for ``make gls`` were given its share. The figures below are
-those of commit 35d1fae. The target now also prints the figures of each
-build alone, which no run has yet produced.
+``make coverage COV_JOBS=4 COV_CONFIGS="one two small tiny"`` was run on
+the RTL of commit 81c274e, with the figures below. 181 of its 182 runs
+passed, and the other is the listed known failure tiny/rand_2c
+``+IQ_LOAD``. The builds four, large, sets64, sets4k and iq1 were not
+measured. An earlier start on all nine builds under a load average of 20
+to 35 was stopped before any coverage build had compiled.
+
+============== ============= ============= ============= ============= ==============
+Measure        one           two           small         tiny          Merged
+============== ============= ============= ============= ============= ==============
+RTL lines      2,188 (96.9%) 2,193 (97.1%) 2,158 (95.6%) 2,178 (96.2%) 2,239 of 2,263
+                                                                       (98.9%)
+RTL branches   817 (94.1%)   819 (94.4%)   802 (92.4%)   816 (93.6%)   856 of 872
+                                                                       (98.2%)
+Cover points   96 of 132     116 of 132    110 of 129    116 of 132    127 of 132
+============== ============= ============= ============= ============= ==============
+
+The figures of commit 35d1fae follow, with the reasons for the lines not
+reached, which were read from that RTL and were not reread for this one.
 
 ``make coverage COV_JOBS=2 COV_CONFIGS="one two small tiny"`` was run on the
 RTL of commit 35d1fae, after the snoop lookup covergroup had been bound to
