@@ -394,6 +394,16 @@ endtask
 // then sends them back to back, while a burst of snoops to E lines is held
 // at the snoop credit limit, so installs and snoop ops meet at P0 in every
 // cycle of the storm. The mutant runner names the mode as a test suffix.
+// MSHR occupancy from STATUS until stopped
+task automatic sys_busy_watch(ref bit stop, ref int busy_max);
+  while (!stop) begin
+    bit [31:0] s;
+    bit err;
+    apb_read(0, `JL2_REG_STATUS, s, err);
+    if (int'(s[7:2]) > busy_max) busy_max = int'(s[7:2]);
+  end
+endtask
+
 task automatic test_snoop_bound();
   line_t targets[$];
   line_t hits[$];
@@ -541,15 +551,7 @@ task automatic test_snoop_bound();
       sys_mon_on = 0;
       stop = 1;
     end
-    // MSHR occupancy from STATUS
-    begin
-      while (!stop) begin
-        bit [31:0] s;
-        bit err;
-        apb_read(0, `JL2_REG_STATUS, s, err);
-        if (int'(s[7:2]) > busy_max) busy_max = int'(s[7:2]);
-      end
-    end
+    sys_busy_watch(stop, busy_max);
   join
   wait_quiet();
   if (storm)
@@ -671,15 +673,7 @@ task automatic snoop_bound_upgrade_storm();
       jl2_tb_top.u_home.grant_batch = 0;
       stop = 1;
     end
-    // MSHR occupancy from STATUS
-    begin
-      while (!stop) begin
-        bit [31:0] s;
-        bit err;
-        apb_read(0, `JL2_REG_STATUS, s, err);
-        if (int'(s[7:2]) > busy_max) busy_max = int'(s[7:2]);
-      end
-    end
+    sys_busy_watch(stop, busy_max);
   join
   sys_mon_on = 0;
   wait_quiet();
