@@ -76,15 +76,18 @@ if [ "$runs" -eq 0 ] || [ "$missing" -gt 0 ]; then
   exit 1
 fi
 
-# Merge
-verilator_coverage --write "$build/merged.dat" "$out"/dat/*.dat || { echo "coverage: merge FAILED"; exit 1; }
+# Merge, each build alone and then all builds from those
+for cfg in $configs; do
+  verilator_coverage --write "$build/merged.$cfg.dat" "$out"/dat/"$cfg".*.dat ||
+    { echo "coverage: merge of $cfg FAILED"; exit 1; }
+done
+verilator_coverage --write "$build/merged.dat" $(for cfg in $configs; do echo "$build/merged.$cfg.dat"; done) ||
+  { echo "coverage: merge FAILED"; exit 1; }
 rm -rf "$build/annotate"
 verilator_coverage --annotate "$build/annotate" --annotate-min 1 "$build/merged.dat" > /dev/null 2>&1
 
 # Figures of each build alone, then of all builds against the target
 for cfg in $configs; do
-  verilator_coverage --write "$build/merged.$cfg.dat" "$out"/dat/"$cfg".*.dat ||
-    { echo "coverage: merge of $cfg FAILED"; exit 1; }
   echo "build $cfg"
   dv/coverage/report.py --dat "$build/merged.$cfg.dat" --detail "$build/report.$cfg.txt" || exit 1
 done
