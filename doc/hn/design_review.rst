@@ -19,12 +19,12 @@ the protocol and of the pipeline add their own findings (rows starting with
 HM, whose directed tests ``model_p1`` to ``model_p4`` replay the pipeline
 model's counterexamples). Every finding is listed below with its severity,
 its fix and the test or run that covers it. The directed test of row H\ *n*
-is ``review_hn`` in ``make hn-test``, and the models run in ``make model``.
+is ``review_hn`` in ``make hn-tb``, and the models run in ``make hn-model``.
 
-==== ============================================ ======== ======================================== ======================
+==== ============================================ ======== ======================================== ==========================
 ID   Failing case                                 Severity Fix                                      Test or run
-==== ============================================ ======== ======================================== ======================
-H1   Cache C's ReadShared Y chose line V as its   serious  A line is busy while a tracker or a      review_h1, make model
+==== ============================================ ======== ======================================== ==========================
+H1   Cache C's ReadShared Y chose line V as its   serious  A line is busy while a tracker or a      review_h1, make hn-model
      snoop filter victim while cache A's                   back-invalidation entry holds it. H3
      Writeback V was one stage behind. The                 compares the line again with every live
      Writeback saw V gone from the set and was             tracker and entry, and a request that
@@ -32,22 +32,22 @@ H1   Cache C's ReadShared Y chose line V as its   serious  A line is busy while 
      back-invalidation then found V gone, and A's          (interface, sections 8.3 and 9)
      dirty data was dropped. A ReadShared V in
      that place got stale memory data in E
-H2   Cache A sent EvictClean X, then ReadShared   serious  Every request leaving the buffer         review_h2, make model
+H2   Cache A sent EvictClean X, then ReadShared   serious  Every request leaving the buffer         review_h2, make hn-model
      X. The ReadShared waited on the EvictClean,           broadcasts its slot and whether it took
      which takes no tracker, so no free ever woke          a tracker. A waiter becomes ready, or
      it and A's MSHR hung. The same happened when          moves to the tracker taken (interface,
      the older request took a tracker                      section 8.2)
-H3   A request that needed a back-invalidation or serious  Back-invalidation has its own pool of    review_h3, make model
+H3   A request that needed a back-invalidation or serious  Back-invalidation has its own pool of    review_h3, make hn-model
      a way in a full set lost at H3 again and              BINV entries. The oldest request that
      again while younger one-tracker requests              lost for a resource holds a reservation,
      took each tracker as it freed, and its cache          and younger ones allocate only if they
      waited without bound                                  leave what it needs (interface, section
                                                            8.3)
-H4   Caches A and B held L in S and C's           serious  A read error grants state I, and an      review_h4, make model
-     ReadShared L got a memory read error. The             update pass removes the requester only
-     plan listed nobody, so D's later ReadUnique           (interface, section 6.6, U4)
-     snooped no one and A and B kept stale S
-     beside D's M
+H4   Caches A and B held L in S and C's           serious  A read error grants state I, and update  review_h4, make hn-model
+     ReadShared L got a memory read error. The             pass U4 removes the requester. An owner
+     plan listed nobody, so D's later ReadUnique           that answered SnpResp I is removed too,
+     snooped no one and A and B kept stale S               in a pass ahead of U4 (interface,
+     beside D's M                                          section 6.6, rule R10)
 H5   A repeated CompAck from A arrived after A's  serious  CompAck and Writeback data are taken     review_h5
      transaction ended and matched B's new                 only by the tracker that awaits exactly
      transaction on the same line. B's grant               that message from that source and ID,
@@ -59,14 +59,14 @@ H6   A request with foreign slice bits, or from a serious  Such a request takes 
      node at or above NCACHES, was dropped. The            answered in state I, or with WbAck and
      L2 has no time-out, so its MSHR or victim             its data dropped, without touching the
      entry hung                                            snoop filter (interface, section 6.5)
-H7   After A took a line in E and B read it, A    serious  When the owner answers a SnpShared with  review_h7, make model
+H7   After A took a line in E and B read it, A    serious  When the owner answers a SnpShared with  review_h7, make hn-model
      stayed listed as owner. A's Upgrade then got          S or I, or a Writeback with retain
      UpgradeGrant M for a clean S line, which the          brings data in O, an update pass
      L2 rules forbid                                       corrects the entry before the tracker
                                                            frees (interface, section 6.6)
 H8   The snoop filter is one-port SRAM, and one   serious  Four banks chosen by the low set bits.   review_h8,
-     request per cycle needs the H0 read of one            H0 skips a request whose bank is used in budget_req_rate, make
-     request and the H3 write of another in the            H1 to H3, so a younger request for the   model
+     request per cycle needs the H0 read of one            H0 skips a request whose bank is used in budget_req_rate,
+     request and the H3 write of another in the            H1 to H3, so a younger request for the   make hn-model
      same cycle, so the plan sustained half a              set reads it after the write
      request per cycle                                     (architecture, section 5.2)
 H9   Once the snoop filter was full, every read   serious  Back-invalidation entries are a pool of  review_h9,
@@ -87,7 +87,7 @@ H12  REQ_DEPTH 16 returned 16 request credits,    serious  REQ_DEPTH is 4 to 15,
      one more than a 4-bit counter holds, so               inbound link has more than 15 credits
      every reset ended in a credit overflow at             outstanding (interface, section 5.1)
      the far end
-HM1  A ReadShared X arrived in the cycle in which serious  A wait recorded in a cycle takes that    model_p1, make model
+HM1  A ReadShared X arrived in the cycle in which serious  A wait recorded in a cycle takes that    model_p1, make hn-model
      the older EvictClean X left the buffer. Its           cycle's leave and free broadcasts
      arrival compare saw the EvictClean and                (interface, section 8.2)
      waited on its slot, but missed that cycle's
@@ -95,24 +95,24 @@ HM1  A ReadShared X arrived in the cycle in which serious  A wait recorded in a 
      same happened when the older request took a
      tracker, or when the tracker of X freed in
      the arrival cycle
-HM2  ReadShared V arrived as V was moved into a   serious  A loss at H3 to a busy line takes the    model_p2, make model
+HM2  ReadShared V arrived as V was moved into a   serious  A loss at H3 to a busy line takes the    model_p2, make hn-model
      back-invalidation entry, was ready, and lost          free broadcast of its own cycle
      at H3 to that entry in the cycle the entry            (interface, section 8.2)
      freed. It waited on a free broadcast that
      had already passed
-HM3  The reservation kept only what the holder    serious  The reservation records the holder and   model_p3, make model
+HM3  The reservation kept only what the holder    serious  The reservation records the holder and   model_p3, make hn-model
      lacked at its loss. An older request then             its set, and a younger allocation leaves
      evicted the holder's line, so the holder              one tracker, one entry and one unheld
      needed a way, and younger hits to the                 way of that set (interface, section 8.3)
      holder's set took every way again and again
-HM4  A Writeback Y from the owner hit in a        serious  Every tracker whose line has an entry    model_p4, make model
+HM4  A Writeback Y from the owner hit in a        serious  Every tracker whose line has an entry    model_p4, make hn-model
      one-way set and opened its tracker without            holds that way, whatever its case
-     holding the way. A ReadShared X to that set           (interface, section 6.2)
+     holding the way. A ReadShared X to that set           (interface, section 6.2, rule R4)
      then chose Y as its victim, and a
      back-invalidation of Y ran beside the open
      Writeback of Y, snooping the cache inside
      its own transaction
-==== ============================================ ======== ======================================== ======================
+==== ============================================ ======== ======================================== ==========================
 
 2 Tests
 =======
@@ -132,7 +132,9 @@ review_h3  TRACKERS 4, BINV 2 and SF_WAYS 4 over few sets, with a per-request ag
            watchdog. Every request allocates
 review_h4  A memory read error on a ReadShared with two sharers and on a
            ReadUnique, each followed by a ReadUnique from a fourth cache. That
-           ReadUnique snoops exactly the caches that still hold the line
+           ReadUnique snoops exactly the caches that still hold the line. A
+           read error after the owner answered SnpResp I is checked only by
+           the protocol model
 review_h5  A repeated CompAck, a stray Writeback beat and a SnpResp from a cache
            that was not snooped, each during another cache's transaction on the
            same line. Each is RSP_NOMATCH or DAT_NOMATCH and the transaction ends

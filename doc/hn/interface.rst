@@ -606,10 +606,11 @@ U4   Memory read error (T1 to T4, T6)         Requester removed, and cleared as
                                               written
 ==== ======================================== ==================================
 
-When U4 meets U1 or U2 in one transaction, both corrections are made, the
-owner's first. An
-owner answer of O to a SnpShared needs no pass. An entry whose last holder is
-removed becomes not valid.
+When U4 meets U1 or U2 in one transaction, the tracker makes two update
+passes, the owner's correction first and the requester's removal second.
+A read error after the owner answered SnpResp I therefore removes both the
+owner and the requester. An owner answer of O to a SnpShared needs no pass.
+An entry whose last holder is removed becomes not valid.
 
 6.7 L2 rules
 ------------
@@ -773,8 +774,10 @@ C17  Answers of different trackers on Order free. A WbAck and an UpgradeGrant co
      ``m_rsp`` or ``m_dat``           ``m_rsp`` credit
 C18  A read beat and an inbound beat  The inbound beat is written, and ``m_axi_rready`` is low
      for the same line-buffer array   for that cycle
-C19  A memory read error and the      The requester gets state I and is removed. The other
-     other holders of the line        holders stay listed (section 6.6)
+C19  A memory read error and the      The requester gets state I and is removed. An owner that
+     other holders of the line        answered SnpResp I is removed too, in a pass ahead of
+                                      the requester's. The other holders stay listed
+                                      (section 6.6)
 C20  A request arriving, or losing to The wait takes that cycle's broadcasts. The request
      a busy line, in the cycle in     waits on the tracker taken, or is ready (section 8.2)
      which the older request of its
@@ -952,7 +955,7 @@ Bandwidth      At least 18 bytes per cycle of grant data with   budget_read_bw  
 Clock          2.78 ns (360 MHz), ASAP7 slow corner             ``make hn-synth``    not yet measured
 ============== ================================================ ==================== ================
 
-The tests run in ``make hn-test``. The latency targets hold with credit on
+The tests run in ``make hn-tb``. The latency targets hold with credit on
 the outbound links, no other grant ready in the same cycle and no memory
 backpressure. The bandwidth target is 18 bytes per cycle against a ceiling
 of 32 × 64 / 80 = 25.6.
@@ -1098,10 +1101,10 @@ bytes per cycle, which the four banks carry.
 The protocol model (``model/jl2_hn_protocol.m``) runs caches that keep the
 L2's rules over the home with a snoop filter of one way for two lines, and
 the pipeline model (``model/jl2_hn_pipeline.m``) runs the request queue and
-H0 to H3 cycle by cycle. Both run in ``make model``. The rules that they
+H0 to H3 cycle by cycle. Both run in ``make hn-model``. The rules that they
 fixed or confirm are listed below, each with the section that states it.
-The pipeline counterexamples are rows HM1 to HM4 of the design review, each
-with its directed test.
+The pipeline counterexamples P1 to P4 are rows HM1 to HM4 of the design
+review, and the directed tests ``model_p1`` to ``model_p4`` replay them.
 
 === ============================================================ ========= ====================
 ID  Rule                                                         Section   Model and finding
@@ -1132,18 +1135,25 @@ R9  A ReadUnique, or Upgrade from an unlisted cache, with no     6.3, 6.4  Proto
     data. Owner data in state I never reaches T7, and a T8
     Writeback of a line of the slice always carries data in
     state I
+R10 A memory read error after the owner of a ReadShared answered 6.6       Protocol, review row
+    SnpResp I removes both the owner and the requester                     H4
 === ============================================================ ========= ====================
 
-When the owner of a ReadShared answers SnpResp I and the memory read then
-fails, the home removes both the owner and the requester (section 6.6), and
-the protocol model checks that choice. Removing only the requester and
-clearing the owner field would also be safe, because such an owner has an
-EvictClean in flight that removes its bit (rule R8).
+The home makes the two removals of rule R10 in two update passes, the
+owner's first, and the protocol model makes them in one step. Both give the
+same entry, because the line stays busy and no request reads the entry
+between the passes. Removing only the requester and clearing the owner field
+would also be safe, because such an owner has an EvictClean in flight that
+removes its bit (rule R8).
 
 The pipeline model retries a request that lost for a resource at once.
 Waiting for the next free instead, which section 8.3 allows, depends on
 counting a free that falls in the cycle of the loss or in the cycle before,
-and the model does not check that choice. The pipeline model also
-checks that the reservation holder allocates within 24 cycles of a run of
-cycles in which it waits on no line and a tracker, an entry and a way that
-it needs are free.
+and the model does not check that choice.
+
+The pipeline model also checks that the reservation holder allocates within
+16 cycles (HOLD_LIMIT) of a run of cycles in which it waits on no line and a
+tracker, an entry and a way that it needs are free. A bound of 10 cycles
+fails on a legal wait, in which two older requests of its bank take four
+cycles each ahead of the holder's own pass. The bound is a check of the
+model and not a requirement on the RTL.
