@@ -27,6 +27,12 @@ PARAMS_formal    := CAPACITY=256 WAYS=2 MSHRS=2
 
 gparams = $(foreach p,$(PARAMS_$(1)),-G$(p))
 
+# The home node is a block of its own with its own targets (hn-lint,
+# hn-elab, hn-unit, hn-tb, hn-model, hn-synth). The CI targets below run
+# them beside the L2's.
+include hn.mk
+include dv/hn/tb.mk
+
 .PHONY: all lint test tb-build elab mutants clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
@@ -36,7 +42,7 @@ all: lint test elab
 # ============================================================================
 # The macro models are read as well, so every instance resolves. Waivers sit
 # in the sources, each with its reason on the same line.
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) hn-lint
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint $*: verilator"
@@ -83,6 +89,15 @@ tb_params = $(shell awk '$$1 == "$(1)" {for (i = 2; i <= NF; i++) printf "-G%s "
 
 TB_BINS := $(foreach c,$(TB_CONFIGS),$(BUILD)/tb/$(c)/Vjl2_tb_top)
 
+# The system build runs the caches over the RTL home node in place of the
+# home model, with the home's own sources and checkers added
+f_files   = $(shell grep -v -e '^+' -e '^\#' -e '^$$' $(1) 2>/dev/null)
+HN_SYS_SRCS  = $(filter-out $(call f_files,$(SIM_F)),$(call f_files,$(HN_SIM_F))) \
+               dv/hn/sys/jl2_hn_sys_home.sv $(wildcard dv/hn/checkers/*.sv)
+TB_EXTRA_hnsys = +define+JL2_HN_SYSTEM +incdir+rtl/hn/include $(HN_SYS_SRCS)
+
+$(BUILD)/tb/hnsys/Vjl2_tb_top: $(HN_SIM_F) $(HN_SYS_SRCS) $(wildcard rtl/hn/include/*.vh)
+
 # Verilator writes the C++, then the model is compiled by a sub-make that
 # shares the jobserver of make -j, so every build gets the processors that
 # the others leave idle. Each step prints its wall and processor time.
@@ -95,7 +110,7 @@ $(BUILD)/tb/%/Vjl2_tb_top: $(TB_DEPS)
 	  time $(VERILATOR) --cc --exe --main --output-groups 0 $(VFLAGS_CC) \
 	  --top-module jl2_tb_top $(call tb_params,$*) \
 	  --Mdir $(BUILD)/tb/$*/obj -o ../Vjl2_tb_top \
-	  -f $(SIM_F) $(TB_SRCS) $(wildcard dv/checkers/*.sv) $(wildcard dv/ref/*.c) \
+	  -f $(SIM_F) $(TB_SRCS) $(wildcard dv/checkers/*.sv) $(wildcard dv/ref/*.c) $(TB_EXTRA_$*) \
 	  > $(BUILD)/tb/$*/build.log 2>&1 || { tail -40 $(BUILD)/tb/$*/build.log; exit 1; }
 	@TIMEFORMAT='build testbench $*: C++ %0R s, %0U s processor'; \
 	  time $(MAKE) --no-print-directory $(tb_jobs) -C $(BUILD)/tb/$*/obj -f Vjl2_tb_top.mk -f $(CURDIR)/dv/tb/jl2_tb_obj.mk \
@@ -104,9 +119,29 @@ $(BUILD)/tb/%/Vjl2_tb_top: $(TB_DEPS)
 
 tb-build: $(TB_BINS)
 
+# Every testbench of both blocks is built first, side by side. The L2
+# runs, the home's unit tests and the home's testbench runs follow, and
+# the last line adds up their counts.
+HN_UNIT_BINS = $(foreach t,$(HN_UNIT_TBS),$(HN_UNIT_DIR)/$(t)/Vtb)
+
 test:
-	@$(MAKE) --no-print-directory -j$(NPROC) tb-build
-	@dv/tb/run_tests.sh $(BUILD)
+	@$(MAKE) --no-print-directory -j$(NPROC) tb-build hn-tb-build $(HN_UNIT_BINS)
+	@mkdir -p $(BUILD)
+	@status=0; \
+	  dv/tb/run_tests.sh $(BUILD) > $(BUILD)/test-l2.log 2>&1 || status=1; \
+	  cat $(BUILD)/test-l2.log; \
+	  $(MAKE) --no-print-directory hn-unit > $(BUILD)/test-hn-unit.log 2>&1 || status=1; \
+	  cat $(BUILD)/test-hn-unit.log; \
+	  TEST_JOBS=$(NPROC) dv/hn/tb/run_tests.sh $(HN_TB_OUT) $(HN_TB_LISTS) > $(BUILD)/test-hn.log 2>&1 \
+	    || status=1; \
+	  cat $(BUILD)/test-hn.log; \
+	  unit_pass=$$(grep -c '^hn-unit .*: PASS$$' $(BUILD)/test-hn-unit.log); \
+	  unit_fail=$$(grep -c '^hn-unit .*: FAIL' $(BUILD)/test-hn-unit.log); \
+	  echo "home node unit tests: $$unit_pass passed, $$unit_fail failed"; \
+	  awk -v up=$$unit_pass -v uf=$$unit_fail \
+	    '/^[0-9]+ passed, [0-9]+ failed$$/ {p += $$1; f += $$3} END {print p + up " passed, " f + uf " failed"}' \
+	    $(BUILD)/test-l2.log $(BUILD)/test-hn.log; \
+	  exit $$status
 
 # ============================================================================
 # Elaboration checks
@@ -115,7 +150,7 @@ test:
 # logic loops, undriven and multiply driven nets fail the target.
 ELAB_BUILDS := default formal
 
-elab: $(addprefix elab-,$(ELAB_BUILDS))
+elab: $(addprefix elab-,$(ELAB_BUILDS)) hn-elab
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab

@@ -20,7 +20,7 @@ $(COV_BUILD)/tb/%/Vjl2_tb_top: $(TB_DEPS) $(COV_SRCS)
 	@$(VERILATOR) $(VFLAGS) --build-jobs 1 --coverage-line --coverage-user \
 	  --top-module jl2_tb_top $(call tb_params,$*) \
 	  --Mdir $(COV_BUILD)/tb/$*/obj -o ../Vjl2_tb_top \
-	  -f $(SIM_F) $(TB_SRCS) $(wildcard dv/checkers/*.sv) $(COV_SRCS) $(wildcard dv/ref/*.c) \
+	  -f $(SIM_F) $(TB_SRCS) $(wildcard dv/checkers/*.sv) $(COV_SRCS) $(wildcard dv/ref/*.c) $(TB_EXTRA_$*) \
 	  > $(COV_BUILD)/tb/$*/build.log 2>&1 || { tail -40 $(COV_BUILD)/tb/$*/build.log; exit 1; }
 
 # ----------------------------------------------------------------------------

@@ -394,7 +394,13 @@ module jl2_tb_top #(
     jl2_ref_pkg::home = reader;
   end
 
+`ifdef JL2_HN_SYSTEM
+  jl2_hn_sys_home #(
+      .PADDR_WIDTH(PADDR_WIDTH)
+  ) u_home (
+`else
   jl2_home u_home (
+`endif
       .clk       (clk),
       .rst_n     (rst_n),
       .req_valid (h_req_valid),

@@ -367,13 +367,19 @@ module jl2_tests #(
   `include "tests_review.svh"
   `include "tests_model.svh"
   `include "tests_param.svh"
+  // The maintenance, pin, owner, MSHR wait and tile tests steer or read the
+  // home model directly, so the build over the RTL home node leaves them out
+`ifndef JL2_HN_SYSTEM
   `include "tests_maint.svh"
+`endif
   `include "tests_reset.svh"
   `include "tests_hit.svh"
+`ifndef JL2_HN_SYSTEM
   `include "tests_pin.svh"
   `include "tests_review_owner.svh"
   `include "tests_mshr_wait.svh"
   `include "tests_tiles.svh"
+`endif
 
   // ==========================================================================
   // Main

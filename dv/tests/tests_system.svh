@@ -404,6 +404,7 @@ task automatic sys_busy_watch(ref bit stop, ref int busy_max);
   end
 endtask
 
+`ifndef JL2_HN_SYSTEM
 task automatic test_snoop_bound();
   line_t targets[$];
   line_t hits[$];
@@ -692,6 +693,12 @@ task automatic snoop_bound_upgrade_storm();
   check(sys_snp_max <= 20, $sformatf("snoop_bound: %0d cycles, limit 20", sys_snp_max));
   sys_model_ok("snoop_bound");
 endtask
+`else
+// The storms hold grants at the home model, which the RTL home node has not
+task automatic test_snoop_bound();
+  tb_error("snoop_bound steers the home model and does not run over the RTL home node");
+endtask
+`endif
 
 // ============================================================================
 // Directed corner cases
