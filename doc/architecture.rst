@@ -344,6 +344,17 @@ after JL2_IQ_AGE_LIMIT (64) cycles bounds the life of a queued invalidation
 under a core that streams requests, because a promoted apply yields only to
 classes 1 to 3.
 
+The grant of a core request and its response slot reservation reach the
+core interface through flops, so neither lies on a path that enters
+``jl2_req_pipe`` and leaves it in the same cycle. The core interface queues
+every accepted request and pops a granted head in the cycle after the
+grant. In that cycle P0 reads the entry behind the head, which is the
+second queue entry or the request accepted in the same cycle. A request
+that finds the queue empty is still presented to P0 in its acceptance
+cycle, so the load hit latency is unchanged. The reservation reaches the
+slot count one cycle late, and P0 takes its own reservation of the previous
+cycle off the free counts that it receives.
+
 4.3 Hits, merge and write buffer
 --------------------------------
 
@@ -399,9 +410,16 @@ Core request to P1            The same-line check against a parking op is
                               made on the core request and on the replay
                               candidate before the grant, which only selects
                               a result.
-Core request to slot counts   The core interface compares the free response
-                              slots against each possible reservation in
-                              advance. The P0 reservation selects one.
+Core request to slot counts   The reservation leaves P0 from a flop. The
+                              core interface compares the free response
+                              slots against each possible arriving
+                              reservation in advance, and P0 takes its own
+                              reservation of the previous cycle off the free
+                              counts that it receives.
+Core request to grant         The grant leaves P0 from a flop. P0 selects
+                              the head of the core interface or the entry
+                              behind it with its own grant of the previous
+                              cycle.
 Tag row to P3                 The hit vector is one-hot, so the hit way and
                               state are an OR of the selected fields. The
                               victim holds a line exactly when the PLRU found

@@ -45,11 +45,18 @@ module jl2_core_if #(
     output [ `JL2_BEAT_BITS-1:0] creq_wdata,
     output [`JL2_BEAT_BYTES-1:0] creq_wstrb,
     output [     `JL2_AMO_W-1:0] creq_amo,
+    output                       creq_next_valid,
+    output [      `JL2_OP_W-1:0] creq_next_op,
+    output [ `JL2_CORE_ID_W-1:0] creq_next_id,
+    output [    PADDR_WIDTH-1:0] creq_next_addr,
+    output [    `JL2_SIZE_W-1:0] creq_next_size,
+    output [ `JL2_BEAT_BITS-1:0] creq_next_wdata,
+    output [`JL2_BEAT_BYTES-1:0] creq_next_wstrb,
+    output [     `JL2_AMO_W-1:0] creq_next_amo,
     input                        creq_grant,
 
     // Response slots and P4 responses
-    output                      rsp_avail1,
-    output                      rsp_avail2,
+    output [               4:1] rsp_free,
     input  [               1:0] rsp_reserve,
     input  [               1:0] rsp_release,
     input                       rsp_valid,
@@ -208,14 +215,26 @@ module jl2_core_if #(
   assign creq_valid = pipe_valid;
   assign {creq_op, creq_id, creq_addr, creq_size, creq_wdata, creq_wstrb, creq_amo} = pipe_fields;
 
+  // The grant arrives registered, one cycle after P0 took the head, so every
+  // request is queued and a granted head is popped a cycle late. P0 reads
+  // the entry behind the head in that cycle, which is the second entry or
+  // the request accepted now.
+  wire [REQ_W-1:0] next_entry = (queue_count_reg == 2'd2) ? queue_reg[1] : in_entry;
+  wire [KIND_W-1:0] next_kind = next_entry[REQ_W-1:REQ_W-KIND_W];
+  wire next_present = (queue_count_reg == 2'd2) | ((queue_count_reg == 2'd1) & accept);
+
+  assign creq_next_valid = next_present & (next_kind == KIND_PIPE);
+  assign {creq_next_op, creq_next_id, creq_next_addr, creq_next_size, creq_next_wdata,
+          creq_next_wstrb, creq_next_amo} = next_entry[FIELDS_W-1:0];
+
   // Own answers: ERROR at the head, or the FENCE at the end of its sequence
   wire own_slot;
   wire own_error = head_error & own_slot;
   wire own_fence = head_fence & (fence_state_reg == FENCE_ANSWER) & own_slot;
   wire own_valid = own_error | own_fence;
 
-  wire pop = (~bypass & pipe_valid & creq_grant) | own_valid;
-  wire push = accept & ~(bypass & pipe_valid & creq_grant);
+  wire pop = creq_grant | own_valid;
+  wire push = accept;
 
   always @(*) begin
     queue_count_next   = queue_count_reg + {1'b0, push} - {1'b0, pop};
@@ -289,7 +308,7 @@ module jl2_core_if #(
   end
 
   always @(*) begin
-    in_flight_next = in_flight_reg + {{(OUT_W - 1) {1'b0}}, pipe_valid & creq_grant} -
+    in_flight_next = in_flight_reg + {{(OUT_W - 1) {1'b0}}, creq_grant} -
         {{(OUT_W - 1) {1'b0}}, pipe_done};
   end
 
@@ -316,9 +335,8 @@ module jl2_core_if #(
   reg [RSPQ_CNT_W-1:0] rspq_count_next;
   reg [RSPQ_CNT_W-1:0] reserved_reg;
   reg [RSPQ_CNT_W-1:0] reserved_next;
-  reg avail1_reg;
-  reg avail2_reg;
-  reg avail3_reg;
+  reg [5:1] free_reg;
+  reg [5:1] free_next;
   reg port_valid_reg;
   reg [RSP_ENTRY_W-1:0] port_entry_reg;
   reg head_bypass_reg;
@@ -334,9 +352,12 @@ module jl2_core_if #(
   wire [RSP_ENTRY_W-1:0] rsp_entry = {rsp_id, rsp_status, rsp_beat, rsp_last, rsp_data};
   wire [RSP_ENTRY_W-1:0] rsp2_entry = {rsp_id, rsp_status, rsp2_beat, 1'b1, rsp2_data};
 
-  // Own answers take a slot only when three are free, because P0 can reserve
-  // two in the same cycle, and never beside a two-beat response.
-  assign own_slot = avail3_reg & ~(rsp_valid & rsp2_valid);
+  // Own answers take a slot only when three are free after the reservation
+  // arriving now, because P0 can reserve two more in the same cycle, and
+  // never beside a two-beat response.
+  wire own_free = (rsp_reserve == 2'd0) ? free_reg[3] : (rsp_reserve == 2'd1) ? free_reg[4] :
+      free_reg[5];
+  assign own_slot = own_free & ~(rsp_valid & rsp2_valid);
 
   // New beats of this cycle in order
   wire                   new0_valid = rsp_valid | own_valid;
@@ -357,23 +378,29 @@ module jl2_core_if #(
 
   wire [            1:0] beats_in = {1'b0, rsp_valid} + {1'b0, rsp2_valid};
   wire [            1:0] writes = {1'b0, write0} + {1'b0, write1};
-  // The slot count is formed without this cycle's P0 reservation, which
-  // arrives late from the grant, and the reservation only selects among
+  // The reservation arrives registered, one cycle after its grant, and P0
+  // takes the grant in flight off these free counts itself. The slot count
+  // is formed without the arriving reservation, which only selects among
   // compares made in advance.
   reg  [ RSPQ_CNT_W-1:0] unreserved_next;
   wire [ RSPQ_CNT_W-1:0] free_base = RSPQ_DEPTH[RSPQ_CNT_W-1:0] - unreserved_next - rspq_count_next;
-  wire [            5:1] free_at_least;
+  wire [            7:1] free_at_least;
 
   genvar k;
   generate
-    for (k = 1; k <= 5; k = k + 1) begin : g_free
+    for (k = 1; k <= 7; k = k + 1) begin : g_free
       localparam [RSPQ_CNT_W-1:0] LEVEL = k;
       assign free_at_least[k] = (free_base >= LEVEL);
     end
   endgenerate
 
-  wire [2:0] avail_next = (rsp_reserve == 2'd0) ? free_at_least[3:1] :
-      (rsp_reserve == 2'd1) ? free_at_least[4:2] : free_at_least[5:3];
+  always @(*) begin
+    case (rsp_reserve)
+      2'd0:    free_next = free_at_least[5:1];
+      2'd1:    free_next = free_at_least[6:2];
+      default: free_next = free_at_least[7:3];
+    endcase
+  end
 
   always @(*) begin
     rspq_count_next = rspq_count_reg + {{(RSPQ_CNT_W - 2) {1'b0}}, writes} -
@@ -454,9 +481,7 @@ module jl2_core_if #(
       rspq_rd_ptr_reg <= {RSPQ_PTR_W{1'b0}};
       rspq_count_reg  <= {RSPQ_CNT_W{1'b0}};
       reserved_reg    <= {RSPQ_CNT_W{1'b0}};
-      avail1_reg      <= 1'b0;
-      avail2_reg      <= 1'b0;
-      avail3_reg      <= 1'b0;
+      free_reg        <= 5'd0;
       port_valid_reg  <= 1'b0;
       head_bypass_reg <= 1'b0;
     end else begin
@@ -464,9 +489,7 @@ module jl2_core_if #(
       rspq_rd_ptr_reg <= rspq_rd_ptr_reg + {{(RSPQ_PTR_W - 1) {1'b0}}, rspq_pop};
       rspq_count_reg  <= rspq_count_next;
       reserved_reg    <= reserved_next;
-      avail1_reg      <= avail_next[0];
-      avail2_reg      <= avail_next[1];
-      avail3_reg      <= avail_next[2];
+      free_reg        <= free_next;
       head_bypass_reg <= head_bypass_next;
       if (port_free) begin
         port_valid_reg <= rspq_pop | port_take_new;
@@ -482,8 +505,7 @@ module jl2_core_if #(
     end
   end
 
-  assign rsp_avail1 = avail1_reg;
-  assign rsp_avail2 = avail2_reg;
+  assign rsp_free = free_reg[4:1];
 
   assign s_core_rsp_valid = port_valid_reg & rst_n;
   assign {s_core_rsp_id, s_core_rsp_status, s_core_rsp_beat, s_core_rsp_last, s_core_rsp_data} =

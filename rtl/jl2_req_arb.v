@@ -23,8 +23,7 @@ module jl2_req_arb #(
     input [            3:0] core_amo,
 
     // response slots and write buffer
-    input        rsp_avail1,
-    input        rsp_avail2,
+    input  [4:1] rsp_free,
     output       rsp_avail1_low,
     output       rsp_avail2_low,
     output [1:0] rsp_reserve,
@@ -92,6 +91,20 @@ module jl2_req_arb #(
   localparam [1:0] CLASS_APPLY = 2'd3;
 
   localparam [3:0] INSTALL_AGE = `JL2_INSTALL_AGE;
+
+  // --------------------------------------------------------------------------
+  // Response slots
+  // --------------------------------------------------------------------------
+  // The reservation is registered before it leaves the unit, to keep the
+  // grant off a path back into the core interface in the same cycle. The
+  // free counts received therefore lack the last grant's slots, which are
+  // taken off here.
+  reg [1:0] reserve_reg;
+
+  wire       rsp_avail1 = (reserve_reg == 2'd0) ? rsp_free[1] :
+      (reserve_reg == 2'd1) ? rsp_free[2] : rsp_free[3];
+  wire       rsp_avail2 = (reserve_reg == 2'd0) ? rsp_free[2] :
+      (reserve_reg == 2'd1) ? rsp_free[3] : rsp_free[4];
 
   // --------------------------------------------------------------------------
   // Eligibility
@@ -187,6 +200,19 @@ module jl2_req_arb #(
     end
   end
 
-  assign rsp_reserve = (sel_core || sel_rq || sel_inst) ? op_rsv : 2'd0;
+  // --------------------------------------------------------------------------
+  // Reservation to the core interface
+  // --------------------------------------------------------------------------
+  wire [1:0] reserve_next = (sel_core || sel_rq || sel_inst) ? op_rsv : 2'd0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserve_reg <= 2'd0;
+    end else begin
+      reserve_reg <= reserve_next;
+    end
+  end
+
+  assign rsp_reserve = reserve_reg;
 
 endmodule

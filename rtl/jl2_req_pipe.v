@@ -67,9 +67,16 @@ module jl2_req_pipe #(
     input  [          255:0] core_creq_wdata,
     input  [           31:0] core_creq_wstrb,
     input  [            3:0] core_creq_amo,
+    input                    core_creq_next_valid,
+    input  [            3:0] core_creq_next_op,
+    input  [            5:0] core_creq_next_id,
+    input  [PADDR_WIDTH-1:0] core_creq_next_addr,
+    input  [            2:0] core_creq_next_size,
+    input  [          255:0] core_creq_next_wdata,
+    input  [           31:0] core_creq_next_wstrb,
+    input  [            3:0] core_creq_next_amo,
     output                   core_creq_grant,
-    input                    core_rsp_avail1,
-    input                    core_rsp_avail2,
+    input  [            4:1] core_rsp_free,
     output [            1:0] core_rsp_reserve,
     output [            1:0] core_rsp_release,
     output                   core_rsp_valid,
@@ -203,6 +210,23 @@ module jl2_req_pipe #(
   localparam [1:0] VB_CLEANDATA = 2'd2;
 
   // ==========================================================================
+  // Core request at P0
+  // ==========================================================================
+  // The grant goes back registered, so the core interface pops a granted
+  // request one cycle late. In that cycle its head is the request already
+  // taken, and P0 looks at the entry behind it instead.
+  reg core_taken_reg;
+
+  wire core_req_valid = core_taken_reg ? core_creq_next_valid : core_creq_valid;
+  wire [3:0] core_req_op = core_taken_reg ? core_creq_next_op : core_creq_op;
+  wire [5:0] core_req_id = core_taken_reg ? core_creq_next_id : core_creq_id;
+  wire [PADDR_WIDTH-1:0] core_req_addr = core_taken_reg ? core_creq_next_addr : core_creq_addr;
+  wire [2:0] core_req_size = core_taken_reg ? core_creq_next_size : core_creq_size;
+  wire [255:0] core_req_wdata = core_taken_reg ? core_creq_next_wdata : core_creq_wdata;
+  wire [31:0] core_req_wstrb = core_taken_reg ? core_creq_next_wstrb : core_creq_wstrb;
+  wire [3:0] core_req_amo = core_taken_reg ? core_creq_next_amo : core_creq_amo;
+
+  // ==========================================================================
   // P0 arbitration
   // ==========================================================================
   wire rq_rsv_ok;
@@ -250,14 +274,13 @@ module jl2_req_pipe #(
   ) u_arb (
       .clk             (clk),
       .rst_n           (rst_n),
-      .core_valid      (core_creq_valid),
-      .core_op         (core_creq_op),
-      .core_id         (core_creq_id),
-      .core_addr       (core_creq_addr),
-      .core_size       (core_creq_size),
-      .core_amo        (core_creq_amo),
-      .rsp_avail1      (core_rsp_avail1),
-      .rsp_avail2      (core_rsp_avail2),
+      .core_valid      (core_req_valid),
+      .core_op         (core_req_op),
+      .core_id         (core_req_id),
+      .core_addr       (core_req_addr),
+      .core_size       (core_req_size),
+      .core_amo        (core_req_amo),
+      .rsp_free        (core_rsp_free),
       .rsp_avail1_low  (rsp_avail1_low),
       .rsp_avail2_low  (rsp_avail2_low),
       .rsp_reserve     (core_rsp_reserve),
@@ -309,7 +332,15 @@ module jl2_req_pipe #(
       .op_rsv          (p0_rsv)
   );
 
-  assign core_creq_grant = sel_core;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      core_taken_reg <= 1'b0;
+    end else begin
+      core_taken_reg <= sel_core;
+    end
+  end
+
+  assign core_creq_grant = core_taken_reg;
   assign mshr_inst_grant = sel_inst;
   assign snp_op_grant    = sel_snoop;
   assign iq_apply_grant  = sel_apply;
@@ -446,7 +477,7 @@ module jl2_req_pipe #(
   wire p2_younger = rq_p3_younger[p2_slot_reg];
   // At P0 the line compare is made on each source before the grant, so the
   // grant only selects a result.
-  wire core_same_line = (core_creq_addr[PADDR_WIDTH-1:6] == p3_line);
+  wire core_same_line = (core_req_addr[PADDR_WIDTH-1:6] == p3_line);
   wire replay_same_line = (rq_iss_addr[PADDR_WIDTH-1:6] == p3_line) && rq_p3_younger[rq_iss_idx];
   wire p0_behind = p3_parks && ((sel_core && core_same_line) || (sel_rq && replay_same_line));
   wire p1_same_p3 = (p1_line == p3_line);
@@ -1223,8 +1254,8 @@ module jl2_req_pipe #(
       .rsv_ok        (rq_rsv_ok),
       .rsv_idx       (rq_rsv_idx),
       .rsv_take      (sel_core),
-      .rsv_wdata     (core_creq_wdata),
-      .rsv_wstrb     (core_creq_wstrb),
+      .rsv_wdata     (core_req_wdata),
+      .rsv_wstrb     (core_req_wstrb),
       .hold_write    (dc_wb_hold),
       .rsp_avail1    (rsp_avail1_low),
       .rsp_avail2    (rsp_avail2_low),

@@ -172,9 +172,16 @@ module jl2_top #(
   wire [             255:0] core_creq_wdata;
   wire [              31:0] core_creq_wstrb;
   wire [               3:0] core_creq_amo;
+  wire                      core_creq_next_valid;
+  wire [               3:0] core_creq_next_op;
+  wire [               5:0] core_creq_next_id;
+  wire [   PADDR_WIDTH-1:0] core_creq_next_addr;
+  wire [               2:0] core_creq_next_size;
+  wire [             255:0] core_creq_next_wdata;
+  wire [              31:0] core_creq_next_wstrb;
+  wire [               3:0] core_creq_next_amo;
   wire                      core_creq_grant;
-  wire                      core_rsp_avail1;
-  wire                      core_rsp_avail2;
+  wire [               4:1] core_rsp_free;
   wire [               1:0] core_rsp_reserve;
   wire [               1:0] core_rsp_release;
   wire                      core_rsp_valid;
@@ -412,9 +419,16 @@ module jl2_top #(
       .creq_wdata       (core_creq_wdata),
       .creq_wstrb       (core_creq_wstrb),
       .creq_amo         (core_creq_amo),
+      .creq_next_valid  (core_creq_next_valid),
+      .creq_next_op     (core_creq_next_op),
+      .creq_next_id     (core_creq_next_id),
+      .creq_next_addr   (core_creq_next_addr),
+      .creq_next_size   (core_creq_next_size),
+      .creq_next_wdata  (core_creq_next_wdata),
+      .creq_next_wstrb  (core_creq_next_wstrb),
+      .creq_next_amo    (core_creq_next_amo),
       .creq_grant       (core_creq_grant),
-      .rsp_avail1       (core_rsp_avail1),
-      .rsp_avail2       (core_rsp_avail2),
+      .rsp_free         (core_rsp_free),
       .rsp_reserve      (core_rsp_reserve),
       .rsp_release      (core_rsp_release),
       .rsp_valid        (core_rsp_valid),
@@ -482,9 +496,16 @@ module jl2_top #(
       .core_creq_wdata       (core_creq_wdata),
       .core_creq_wstrb       (core_creq_wstrb),
       .core_creq_amo         (core_creq_amo),
+      .core_creq_next_valid  (core_creq_next_valid),
+      .core_creq_next_op     (core_creq_next_op),
+      .core_creq_next_id     (core_creq_next_id),
+      .core_creq_next_addr   (core_creq_next_addr),
+      .core_creq_next_size   (core_creq_next_size),
+      .core_creq_next_wdata  (core_creq_next_wdata),
+      .core_creq_next_wstrb  (core_creq_next_wstrb),
+      .core_creq_next_amo    (core_creq_next_amo),
       .core_creq_grant       (core_creq_grant),
-      .core_rsp_avail1       (core_rsp_avail1),
-      .core_rsp_avail2       (core_rsp_avail2),
+      .core_rsp_free         (core_rsp_free),
       .core_rsp_reserve      (core_rsp_reserve),
       .core_rsp_release      (core_rsp_release),
       .core_rsp_valid        (core_rsp_valid),

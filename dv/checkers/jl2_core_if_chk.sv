@@ -18,8 +18,6 @@ module jl2_core_if_chk (
     input logic         creq_valid,
     input logic [  3:0] creq_op,
     input logic         creq_grant,
-    input logic         rsp_avail1,
-    input logic         rsp_avail2,
     input logic [  1:0] rsp_reserve,
     input logic [  1:0] rsp_release,
     input logic         rsp_valid,
@@ -70,12 +68,6 @@ module jl2_core_if_chk (
   a_no_fence_to_pipe :
   assert property (@(posedge clk) disable iff (!rst_n) creq_valid |-> creq_op != `JL2_OP_FENCE);
 
-  a_reserve_one :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_reserve == 2'd1 |-> rsp_avail1);
-
-  a_reserve_two :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_reserve >= 2'd2 |-> rsp_avail2);
-
   a_beats_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(reserved_reg) >= int'(rsp_valid) + int'(rsp2_valid) + int'(rsp_release));
@@ -83,9 +75,10 @@ module jl2_core_if_chk (
   a_second_beat :
   assert property (@(posedge clk) disable iff (!rst_n) rsp2_valid |-> rsp_valid);
 
+  // The arriving reservation is not yet in reserved_reg
   a_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(reserved_reg) + int'(rspq_count_reg) <= RSPQ_DEPTH);
+      int'(reserved_reg) + int'(rsp_reserve) + int'(rspq_count_reg) <= RSPQ_DEPTH);
 
   // --------------------------------------------------------------------------
   // Response queue
@@ -175,7 +168,7 @@ module jl2_core_if_chk (
   cover property (@(posedge clk) disable iff (!rst_n) iq_mark);
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n)
-      int'(reserved_reg) + int'(rspq_count_reg) == RSPQ_DEPTH);
+      int'(reserved_reg) + int'(rsp_reserve) + int'(rspq_count_reg) == RSPQ_DEPTH);
 
 endmodule
 

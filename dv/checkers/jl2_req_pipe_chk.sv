@@ -19,6 +19,7 @@ module jl2_req_pipe_chk #(
     input logic                      sel_apply,
     input logic                      core_creq_valid,
     input logic                      core_creq_grant,
+    input logic                      core_req_valid,
     input logic                      mshr_inst_valid,
     input logic                      mshr_inst_grant,
     input logic                      snp_op_valid,
@@ -38,6 +39,9 @@ module jl2_req_pipe_chk #(
     input logic [               1:0] vb_alloc_kind,
     input logic [       VICTIMS-1:0] vb_free_vec,
     input logic                      vb_data_valid,
+    input logic                      rsp_avail1,
+    input logic                      rsp_avail2,
+    input logic [               1:0] rsp_reserve_now,
     input logic [               1:0] core_rsp_reserve,
     input logic [               1:0] core_rsp_release,
     input logic                      core_rsp_valid,
@@ -72,6 +76,10 @@ module jl2_req_pipe_chk #(
   ));
 
   a_core_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_core |-> core_req_valid);
+
+  // A granted head stays at the core interface for one more cycle
+  a_core_taken :
   assert property (@(posedge clk) disable iff (!rst_n) core_creq_grant |-> core_creq_valid);
 
   a_inst_grant :
@@ -82,6 +90,22 @@ module jl2_req_pipe_chk #(
 
   a_apply_grant :
   assert property (@(posedge clk) disable iff (!rst_n) iq_apply_grant |-> iq_apply_valid);
+
+  // --------------------------------------------------------------------------
+  // Response slot reservation
+  // --------------------------------------------------------------------------
+  a_reserve_one :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_reserve_now == 2'd1 |-> rsp_avail1);
+
+  a_reserve_two :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_reserve_now >= 2'd2 |-> rsp_avail2);
+
+  a_reserve_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> core_rsp_reserve == $past(
+      rsp_reserve_now
+  ));
 
   // --------------------------------------------------------------------------
   // Ops never stall after P0
@@ -192,6 +216,9 @@ bind jl2_req_pipe jl2_req_pipe_chk #(
     .LINE_W (LINE_W)
 ) u_req_pipe_chk (
     .dc_wr_en_any(|dc_wr_en),
+    .rsp_avail1(u_arb.rsp_avail1),
+    .rsp_avail2(u_arb.rsp_avail2),
+    .rsp_reserve_now(u_arb.reserve_next),
     .lr_hold_reg(u_book.lr_hold_reg),
     .lr_valid_reg(u_book.lr_valid_reg),
     .fill_at_p4(u_data.from_fill),
