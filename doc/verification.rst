@@ -1850,7 +1850,7 @@ of build one, three times each, 7.1 s of processor time against 6.3 s).
 
 ``make mutants`` first builds the unmutated configurations of its rows,
 which costs nothing after ``make test`` and fills the cache otherwise. For
-each row's test on seed 1 it takes the processor time, the cycles run and
+each row's test and seed it takes the processor time, the cycles run and
 the cycle watchdog of the unmutated build from the run of ``make test``, or
 runs the test when ``make test`` did not. Every test prints its cycle count
 and watchdog limit at its end. A mutant run is limited to three times the
@@ -2322,10 +2322,15 @@ line of RTL each, with the line, the old and new text, the test that must
 catch it and the recorded result. Rows 1 to 30 were drawn once by
 ``dv/mutants/draw.sh`` across the units, half in control logic. Rows 31 and
 up were placed by hand, each to show that a named test catches a fault in
-the logic it targets. ``make mutants`` runs in CI. It applies every row to a
-copy of the tree under ``build/mutants``, builds the configuration of the
-row's test with the flags of ``make test`` through the compiler cache
-(section 10.1), and runs the test on seed 1. A failing test, assertion or
+the logic it targets. ``make mutants`` runs outside CI. It applies every row
+to a copy of the tree under ``build/mutants``, builds the configuration of
+the row's test with the flags of ``make test`` through the compiler cache
+(section 10.1), and runs the test. The test column is written as in the
+known failures, ``test``, ``config/test`` or ``config/test/seed``, and the
+test may carry plusargs as in the result names of ``make test``
+(``large/snoop_bound+UPGRADE_STORM``). Without a seed the run uses seed 1,
+and the unmutated run that sets the time limit uses the same seed and
+plusargs. A failing test, assertion or
 cycle watchdog is a kill. The target fails when a row differs from its
 recorded result, cannot be applied, does not build or hits its time limit,
 and when the row's test fails on the unmutated build. Rows 3 and 14 lost their lines when the victim-buffer
@@ -2416,8 +2421,8 @@ Rows 90 to 97 break logic that the maintenance, LR and snoop tests target
 and that no earlier row reached. Row 90 sends the Writeback data of a CLEAN
 or INVAL in state I when a SnpShared has left the line in O, so the home
 drops the dirty data. Row 91 lets a request pass an open CLEAN MSHR of its
-line. Row 92 is the same change run against maint_pinned, and row 95 the
-same change run against maint_pinned_install. Row 93 ends the CompAck hold
+line. Row 92 is the same change, and row 95 the same change run against
+maint_pinned_install. Row 93 ends the CompAck hold
 of an LR in the MSHR at once, and row 94 ends it only when the reservation
 is used or cleared. Row 96 lets every install, not only an aged one, win P0
 over a waiting snoop op. Row 97 lets a request pass the pin of an earlier
@@ -2436,8 +2441,16 @@ from 6 cycles before the WbAck reached the cache to the cycle it did.
 lr_hold_expire sees no CompAck of its line within 400 cycles of the fill,
 and maint_pinned reports "2 requests while the CLEAN data is pinned" in its
 round of a CLEAN after a store. Row 93 fails lr_hold_expire with the
-CompAck 9 cycles after the fill, against 64 to 88. Rows 47 and 92 survive
-(see the survivors below).
+CompAck 9 cycles after the fill, against 64 to 88. Row 47 survives (see
+the survivors below).
+
+Row 92 was run against maint_pinned, which it survived, because there the
+line is still M and pinned in the tags when the second op arrives and the
+pin holds the op. The test is deterministic, so no seed changes that, and
+with ``+STRESS=1`` or ``+STRESS=2`` maint_pinned fails on the unchanged
+design too, because the stress mode returns data credits that the test
+withholds. The row therefore names ``two/maint_pinned_miss``, like row 91,
+and ``jl2_mshr_chk`` stops its run on two MSHRs of one line.
 
 Row 96 survived snoop_bound on large, where the largest service time rose
 from 9 to 14 cycles, and the mode ``+FILL_STORM``, where it rose from 9 to
@@ -2513,13 +2526,30 @@ a younger reissued request of the same line pass it. On a copy with the row
 applied, every line of the test lists for builds one and two and seed 1 of
 tiny/rand_2c passed. Seed 2 of tiny/rand_2c failed, with a LOAD that
 returned a value older than one its cache had read before (reference model
-error in cycle 41130). ``dv/mutants/run.sh`` runs seed 1 only, so the row
-stays a survivor until a directed test of a reissue that meets a parking
-op of its line is written.
+error in cycle 41130). On this release's RTL, with the registered core
+grant, seed 2 passes with the row applied and seed 3 fails with a stale
+LOAD (reference model error in cycle 7476), while seeds 1 and 4 to 8 pass.
+The row now names ``tiny/rand_2c/3``. The kill depends on the seed, so a
+directed test of a reissue that meets a parking op of its line is still
+wanted.
 
 Rows 1, 12, 13, 19, 20, 30 and 34, whose lines lie in or beside the changed
 logic, were run again on the new RTL by ``dv/mutants/run.sh`` and were
 killed, as recorded.
+
+The registered core grant and response slot reservation of this release
+removed the lines of rows 11 (the push of a request granted in its
+acceptance cycle) and 24 (the reset value of a response-slot flag), which
+are recorded as gone. Three rows were placed by hand on the new logic.
+Row 153 sets one bit of the reset value of the free-slot counts of
+``jl2_core_if``, as row 24 did, and is proved by ``make miter`` (the
+equivalent rows below). Row 154 lets P0 read the head of the core
+interface while its granted head waits to be popped, and is killed by
+load_hit, where ``jl2_req_pipe_chk`` (``a_core_taken``) finds a grant
+without a request. Row 155 keeps the request accepted in the cycle after a
+grant away from P0 until the next cycle, and is killed by hit_rate with
+0.666 accesses per cycle against 1. Rows 154 and 155 were run by
+``dv/mutants/run.sh 141 92 154 155``.
 
 Rows 29 and 31 target the invalidation queue and were run on build two,
 seed 1, against tests that need an entry to stay queued, each on a copy
@@ -2546,10 +2576,8 @@ Row    Change                           Proof                 Build   Time
        CLEAN flag in ``jl2_req_book``   invariant by                  195 s (pdr)
        instead of clearing it           k-induction (depth
                                         12) and by abc pdr
-24     Reset value of a response-slot   ``make miter``,       formal  70 s
-       flag of ``jl2_core_if``          ``jl2_top``, k = 2            (solver),
-                                                                      4 min in
-                                                                      all
+153    Reset value of the response-slot ``make miter``,       formal  797 s in
+       counts of ``jl2_core_if``        ``jl2_top``, k = 2            all
 ====== ================================ ===================== ======= ===========
 
 The survivors are explained below. They stand in the known issues of the
@@ -2605,12 +2633,6 @@ Row    Reason it survives
        test of the pipeline timing of the architecture specification
        could. The eqy result recorded earlier for this row is withdrawn,
        because inputs are known for which the module outputs differ.
-92     The change of row 91 run against maint_pinned. There the line is
-       still M and pinned in the tags when the second op arrives, and the
-       pin holds the op, so the run does not change. The same change is
-       killed by maint_pinned_miss (row 91) and maint_pinned_install
-       (row 95), and row 97, which breaks the pin itself, is killed by
-       maint_pinned.
 ====== ======================================================================
 
 11.5.1 CLEAN flag of row 23

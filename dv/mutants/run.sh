@@ -4,7 +4,9 @@
 # ============================================================================
 # These mutants are deliberate test bugs. Each one is applied to a copy of
 # the tree under build/mutants, never to the sources. The test column names
-# a test of the one-cache build, or config/test. Usage: run.sh [id ...]
+# a test of the one-cache build, config/test, or config/test/seed, and the
+# test may carry plusargs as in the test lists (snoop_bound+UPGRADE_STORM).
+# Without a seed the run uses seed 1. Usage: run.sh [id ...]
 #
 # The run fails when a row recorded as killed survives, when a mutant can
 # not be applied or built, when its run hits the time limit, or when a row
@@ -31,22 +33,18 @@ ids=("$@")
 export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
-# Build and test of each row
-row_config() {
-  local test=$1
-  if [[ $test == */* ]]; then echo "${test%%/*}"; else echo one; fi
-}
-row_test() {
-  local test=$1
-  echo "${test#*/}"
-}
-
-declare -A config_of test_of
+# Build, test and seed of each row. The test keeps its plusargs in its
+# name, as in the result files of dv/tb/run_tests.sh.
+declare -A config_of test_of seed_of
 for id in "${ids[@]}"; do
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   IFS=$'\t' read -r _ _ _ test _ _ _ <<< "$row"
-  config_of[$id]=$(row_config "$test")
-  test_of[$id]=$(row_test "$test")
+  IFS=/ read -r -a parts <<< "$test"
+  case ${#parts[@]} in
+    1) config_of[$id]=one test_of[$id]=${parts[0]} seed_of[$id]=1 ;;
+    2) config_of[$id]=${parts[0]} test_of[$id]=${parts[1]} seed_of[$id]=1 ;;
+    *) config_of[$id]=${parts[0]} test_of[$id]=${parts[1]} seed_of[$id]=${parts[2]} ;;
+  esac
 done
 
 # ============================================================================
@@ -60,22 +58,22 @@ if ! make --no-print-directory -j"$jobs" $(printf 'build/tb/%s/Vjl2_tb_top ' $co
   exit 1
 fi
 
-# Each test runs once on the unmutated build, seed 1, for the processor time
-# of one cycle and the cycle watchdog of the test. A run of make test newer
-# than the build is taken as it is.
+# Each test runs once on the unmutated build with the row's seed, for the
+# processor time of one cycle and the cycle watchdog of the test. A run of
+# make test newer than the build is taken as it is.
 ref=$out/ref
 rm -rf "$ref"
 mkdir -p "$ref"
 : > "$ref/missing.list"
-for pair in $(for id in "${ids[@]}"; do echo "${config_of[$id]}/${test_of[$id]}"; done | sort -u); do
-  config=${pair%%/*}
-  test=${pair#*/}
-  done_run=build/test/$config.$test.1
+for run in $(for id in "${ids[@]}"; do echo "${config_of[$id]}/${test_of[$id]}/${seed_of[$id]}"; done | sort -u); do
+  IFS=/ read -r config test seed <<< "$run"
+  done_run=build/test/$config.$test.$seed
   if [ -f "$done_run.result" ] && [ -f "$done_run.time" ] &&
     [ "$done_run.result" -nt "build/tb/$config/Vjl2_tb_top" ]; then
     cp "$done_run.result" "$done_run.time" "$done_run.log" "$ref/"
   else
-    echo "$config $test 1" >> "$ref/missing.list"
+    # A list line gives the plusargs as words of their own
+    echo "$config ${test%%+*} $seed $(echo "${test#"${test%%+*}"}" | sed 's/+/ +/g')" >> "$ref/missing.list"
   fi
 done
 if [ -s "$ref/missing.list" ]; then
@@ -92,8 +90,8 @@ fi
 # and is set to the time the unmutated build takes to simulate up to the
 # watchdog, times a margin. The wall-clock limit is a backstop far above it.
 run_one() {
-  local table=$1 out=$2 id=$3 config=$4 test=$5 cpu_limit=$6 wall_limit=$7
-  local row where old new file line work log rc
+  local table=$1 out=$2 id=$3 config=$4 test=$5 seed=$6 cpu_limit=$7 wall_limit=$8
+  local row where old new file line work log rc name plusargs
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   IFS=$'\t' read -r _ where _ _ old new _ <<< "$row"
   file=${where%%:*}
@@ -124,17 +122,19 @@ run_one() {
   fi
   echo "build $((SECONDS - start)) s" > "$work/build.time"
   log=$work/run.log
+  name=${test%%+*}
+  read -r -a plusargs <<< "$(echo "${test#"$name"}" | sed 's/+/ +/g')"
   local TIMEFORMAT='%R %U %S'
   { time { (ulimit -S -t "$cpu_limit"
-    exec timeout "$wall_limit" "$work/build/tb/$config/Vjl2_tb_top" +TEST="$test" +SEED=1 \
-      +verilator+seed+1 +verilator+rand+reset+2) > "$log" 2>&1; }; } 2> "$work/time"
+    exec timeout "$wall_limit" "$work/build/tb/$config/Vjl2_tb_top" +TEST="$name" +SEED="$seed" \
+      +verilator+seed+"$seed" +verilator+rand+reset+2 "${plusargs[@]}") > "$log" 2>&1; }; } 2> "$work/time"
   rc=$?
   echo "limit $cpu_limit s of processor time, $wall_limit s wall clock" >> "$work/time"
   if [ $rc -eq 124 ]; then
     echo "timeout" > "$work/result"
   elif [ $rc -eq 152 ]; then
     echo "cpu-limit" > "$work/result"
-  elif grep -q "^PASS $test\$" "$log"; then
+  elif grep -q "^PASS $name\$" "$log"; then
     echo "survived" > "$work/result"
   else
     echo "killed" > "$work/result"
@@ -148,8 +148,9 @@ export -f run_one
 for id in "${ids[@]}"; do
   config=${config_of[$id]}
   test=${test_of[$id]}
+  seed=${seed_of[$id]}
   rm -rf "${out:?}/$id"
-  result=$(cat "$ref/$config.$test.1.result" 2>/dev/null || echo missing)
+  result=$(cat "$ref/$config.$test.$seed.result" 2>/dev/null || echo missing)
   if [ "$result" != PASS ]; then
     mkdir -p "$out/$id"
     if [ "$result" = FAIL ]; then
@@ -166,13 +167,13 @@ for id in "${ids[@]}"; do
       if (cycles == 0 || watchdog == 0) exit 1
       limit = margin * cpu * (watchdog > cycles ? watchdog : cycles) / cycles
       printf "%d %d", cpu + 1, (limit > floor ? limit : floor) + 1 }' \
-    "$ref/$config.$test.1.time" "$ref/$config.$test.1.log") || {
+    "$ref/$config.$test.$seed.time" "$ref/$config.$test.$seed.log") || {
     mkdir -p "$out/$id"
     echo "no cycle count in the unmutated run" > "$out/$id/result"
     continue
   }
   read -r cpu limit <<< "$times"
-  echo "$cpu $id $config $test $limit $((limit * wall_factor))" >> "$out/jobs"
+  echo "$cpu $id $config $test $seed $limit $((limit * wall_factor))" >> "$out/jobs"
 done
 sort -k1,1nr "$out/jobs" | cut -d' ' -f2- |
   xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one "$table" "$out"

@@ -179,7 +179,7 @@ Other runs, each with its target:
 | `make eqy` | the planted control is found different; the earlier results for rows 24 and 26 were false passes of eqy's sat strategy and are withdrawn (the target now uses the sby strategy); row 26 differs in four of five builds |
 | `make gls` | reset and read tests passed on the layout netlist of the RTL of 5b38002 (`make synth-layout`, 122,873 cells): read compares 32 beats of 8 lines, reset finds no unknown control output in 2,265 cycles. The RTL has not changed since, only the simulation model of the register file |
 | `make miter-plru` | mutant row 26 proved unobservable on `jl2_plru` alone by abc pdr at 4 sets of 4 ways, 8 of 8 and 16 of 4, under an assumption argued in `doc/verification.rst` and not proved; the 128-set layout size was undecided after 20 minutes at frame 133 |
-| `make mutants` | 73 deliberate test bugs: 62 recorded killed, 4 survived (26, 47, 92, 141), 1 proved equivalent (24), 6 lost their lines (3, 14, 23, 39, 40, 97). The last whole run was release 1.0's (`.ci/run` of aa86204, every live row as recorded). Release 1.1's new rows were run one by one with `dv/mutants/run.sh`: 110, 112, 120, 130, 131 and 152 killed, 141 survived. In this release rows 17, 25, 30, 34, 41, 45, 50, 53, 55, 61, 81 and 90 were run again with `dv/mutants/run.sh` and gave their recorded result, and row 96 is killed by `large/snoop_bound +UPGRADE_STORM` (`dv/mutants/run.sh 96`; 34 cycles against 20 when run on past the checker) |
+| `make mutants` | 76 deliberate test bugs: 65 recorded killed, 2 survived (26, 47), 1 proved equivalent (153), 8 lost their lines (3, 11, 14, 23, 24, 39, 40, 97). The last whole run was release 1.0's (`.ci/run` of aa86204, every live row as recorded). Release 1.1's new rows were run one by one with `dv/mutants/run.sh`: 110, 112, 120, 130, 131 and 152 killed, 141 survived. In this release rows 17, 25, 30, 34, 41, 45, 50, 53, 55, 61, 81 and 90 were run again with `dv/mutants/run.sh` and gave their recorded result, and row 96 is killed by `large/snoop_bound +UPGRADE_STORM` (`dv/mutants/run.sh 96`; 34 cycles against 20 when run on past the checker). The test column now takes a seed (`config/test/seed`) and plusargs. On the RTL with the registered core grant, `dv/mutants/run.sh 141 92 154 155` killed 92 (`two/maint_pinned_miss`), 154 (`load_hit`) and 155 (`hit_rate`), and `dv/mutants/run.sh 141` killed 141 (`tiny/rand_2c/3`). Rows 11 and 24 lost their lines in that change |
 
 ## Known issues
 
@@ -246,17 +246,14 @@ Other runs, each with its target:
   clearing walk and the install logic, but is not proved, and the proof at
   the layout build's 128 sets did not finish. `make miter` cannot prove the
   row, because the PLRU rows of the two copies differ until written.
-- Mutant 141 (a `jl2_req_pipe` line of the merged fill beats) survives
-  `partial_store`; `tiny/rand_2c` seed 2 kills it, but the mutant runner
-  runs seed 1 only.
 - Mutant 47 survives, because it only lets a hit that meets a CLEAN's
   install op in the same cycle be answered before the Writeback data
   leaves, which the interface specification allows (section 6.3).
-- Mutant 92 (row 91's change, killed by `maint_pinned_miss` and
-  `maint_pinned_install`) survives `maint_pinned`, where the tag pin holds
-  the request.
-- Mutant 24 is proved equivalent only with the formal build's parameters,
+- Mutant 153 is proved equivalent only with the formal build's parameters,
   because the other builds are too large for `make miter`.
+- Mutant 141 is killed by seed 3 of `tiny/rand_2c` and not by seeds 1, 2
+  and 4 to 8, so its kill rests on one random seed until a directed test of
+  a reissue that meets a parking op of its line exists.
 - In mutant rows 90, 91, 94 and 95 a bound checker stops the run before
   the test's own check, so those checks were seen failing only with
   `+verilator+error+limit+1000`.
