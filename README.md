@@ -173,7 +173,7 @@ Other runs, each with its target:
 | `make formal` | "no message for a queued line" proved by k-induction (depth 6). Single ownership, dirty data once and the MSHR retire bound undecided: every property and all 15 harness invariants hold to depth 20 from reset, the induction step of single ownership fails at length 3, and abc pdr gave no result in 6,387 s. Run on the RTL of d7e4256 |
 | bound SVA | each of the four properties runs as a bound assertion in `make test`, and each was seen failing on a broken copy of this release's RTL, listed in `doc/verification.rst` section 6 |
 | `make formal-book` | the MSHR book invariant of `jl2_req_book` passes k-induction (depth 12) and abc pdr |
-| `make miter` | mutant row 24 proved by reset convergence (all 1,361 registers equal two cycles after reset, 244 s of solver time, 3.3 GB), formal build only. The target now reads the sources with FORMAL defined, which it needs since the register-file model fills its rows at power-up |
+| `make miter` | mutant row 153 proved by reset convergence on this release's RTL (all 1,361 registers equal two cycles after reset, 275 s, `dv/formal/miter/run.sh 153`), formal build only. Row 24, proved the same way before, lost its line to the registered core grant. The target now reads the sources with FORMAL defined, which it needs since the register-file model fills its rows at power-up |
 | `make coverage` (one, two, small, tiny; `COV_CONFIGS`) | RTL of 81c274e: 98.9% of RTL lines (2,239 of 2,263), 98.2% of branches (856 of 872), 127 of 132 cover points merged; each build alone 95.6% to 97.1% of lines and 92.4% to 94.4% of branches. 181 of 182 runs passed, the other is the listed known failure `tiny/rand_2c +IQ_LOAD`. The other five builds were not measured. Previous figures on the same four builds (RTL of 35d1fae): 99.1%, 97.8%, 126 of 132, with the reasons for the lines not reached in `doc/verification.rst` |
 | `make regress` (rand, maint and fence lists) | previous release: 117 runs passed, 0 failed (clean clone of f87da75, fence list not run). This release, the three lists run by `dv/tb/run_tests.sh` on the nine builds of the `.ci/run` clone of 75c7e38: 144 of 182 runs finished in about 20 minutes, all passed (every `rand_long` run without `+IQ_LOAD`, every `maint_long` run, `fence_mp` seeds 101 to 105 and `fence_mp_nofence` 101 and 102 on two); the other 38, mostly fence seeds of iq1, small and sets4k and the `+IQ_LOAD` seeds, were stopped unfinished and have no result (`doc/verification.rst` section 11.4) |
 | `make eqy` | the planted control is found different; the earlier results for rows 24 and 26 were false passes of eqy's sat strategy and are withdrawn (the target now uses the sby strategy); row 26 differs in four of five builds |
