@@ -139,9 +139,11 @@ against 2,778 ps, before placement.
 | Build | RTL | Cells | Flops | Macros | Area | Worst setup slack | TNS |
 |---|---|---|---|---|---|---|---|
 | layout (32 KiB, 4 ways) | previous release | 181,546 | 24,020 | 57 | | +505.7 ps | 0 |
-| layout (32 KiB, 4 ways) | this release | 122,873 | 15,193 | 105 | 32,163.0 um2 | +512.3 ps | 0 |
+| layout (32 KiB, 4 ways) | this release, before the registered core grant | 122,873 | 15,193 | 105 | 32,163.0 um2 | +512.3 ps | 0 |
+| layout (32 KiB, 4 ways) | this release | 123,002 | 15,198 | 105 | 32,264.5 um2 | +550.4 ps | 0 |
 | default (256 KiB, 8 ways) | previous release (fbc8660) | 214,897 | 24,186 | 319 | | +551.6 ps | 0 |
-| default (256 KiB, 8 ways) | this release | 156,204 | 15,352 | 367 | 107,205.3 um2 | +523.5 ps | 0 |
+| default (256 KiB, 8 ways) | this release, before the registered core grant | 156,204 | 15,352 | 367 | 107,205.3 um2 | +523.5 ps | 0 |
+| default (256 KiB, 8 ways) | this release | 156,515 | 15,357 | 367 | 107,284.9 um2 | +567.9 ps | 0 |
 
 The worst path of both builds is the combinational APB read from
 `s_apb_paddr` to `s_apb_prdata`.
@@ -190,9 +192,11 @@ Other runs, each with its target:
   - `jl2_tag_array` misses hold at BC by 1.8 ps (TNS -9.7 ps), from
     `snp_rd_set[0]` to a tile read address, with the tile's one-corner
     hold value.
-  - `jl2_req_pipe` misses setup by 277.8 ps on paths that enter and
+  - `jl2_req_pipe` missed setup by 277.8 ps on paths that enter and
     leave the block in one cycle (`core_rsp_reserve`), which carry both
-    833 ps port budgets. Registering them is an RTL change.
+    833 ps port budgets. The core grant and the response slot reservation
+    now leave the unit from flops. The unit has not been laid out again
+    since.
   - `jl2_mshr` misses setup by 98.0 ps after global route at far tile
     write addresses, with the two fill-buffer beats placed on opposite
     sides of the block by the tile placement script.
