@@ -212,16 +212,21 @@ a store to an M line. In all three runs the scoreboard stopped the test at
 the first error. Run on to the end with ``+verilator+error+limit+100000``,
 the second copy ended with 1,662 model errors.
 
+5 Murphi models
 ===============
 
 The coherence protocol and the request pipeline are checked by two Murphi
 models in ``model/``. ``make model`` (from ``model/model.mk``) installs the
 rumur package when it is missing, generates C for each run into
 ``build/model/``, compiles it with ``cc -O2 -mcx16 -pthread`` and runs the
-verifiers one after the other on three threads (MODEL_THREADS). A run fails
+verifiers one after the other on two threads (MODEL_THREADS). A run fails
 when the verifier reports a broken invariant, an assertion, an error or a
 deadlock, or when it has not finished after MODEL_TIMEOUT seconds (900 by
-default). Each run prints its states, its wall time and its CPU time.
+default). Each run prints its states, its wall time and its CPU time. A
+protocol run must finish within five minutes, and a run that does not is
+cut down, with what it leaves out written below. When
+``model/hn_model.mk`` is present, its targets (HN_MODEL_TARGETS) run before
+these runs as part of ``make model``.
 
 The protocol model (``model/jl2_protocol.m``) holds up to three caches, two
 line addresses and the home with its directory. Every cache line carries its
@@ -285,7 +290,7 @@ Progress           Once the core and the home stop sending work, some
 ================== ==========================================================
 
 Three constants of the protocol model merge steps that no other agent can
-observe, and the full-size run sets them. With SPLIT_ACKS 0 the CompAck is
+observe. With SPLIT_ACKS 0 the CompAck is
 sent in the step of its grant and the Writeback data in the step of its
 WbAck. The home holds the line until then and sends no snoop for it, so
 only the requester could act in between, and its line is not free until
@@ -293,92 +298,55 @@ the CompAck. With STORE_AT_GRANT 0 a store miss is modelled as a
 PREFETCH_W followed by a store hit, which may come at once. With FENCE_MODEL
 0 no FENCE is issued. A fence only holds back core ops and applies queued
 entries, which are applied at any time anyway, so it removes behaviour and
-adds none. The smaller runs keep all three steps.
+adds none. Every protocol run of ``make model`` keeps all three steps
+(SPLIT_ACKS, STORE_AT_GRANT and FENCE_MODEL at 1).
 
-The four runs of ``make model`` are listed below. Every run uses an
-invalidation queue of one entry and two request credits, so both the early
-acknowledge and the apply of a snoop op on a full queue occur, and two
-requests for one line (an EvictClean and the next miss) can meet in a link.
+The four runs of ``make model`` are listed below. Every run uses two
+request credits, so two requests for one line (an EvictClean and the next
+miss) can meet in a link. The invalidation queue has one entry, so both the
+early acknowledge and the apply of a snoop op on a full queue occur, except
+in protocol_three, where two entries let both lines be queued at once.
 Every run checks every property of its model, including the deadlock
 check. The states and times are those of the runs listed in section 11.1.
 
-============= ======== ================================ ========= ==========
-Run           Model    Size                             States    Time
-============= ======== ================================ ========= ==========
-protocol_line protocol 3 caches, 1 line, 3 open at once 72,964    5 s
-protocol_pair protocol 2 caches, 2 lines, 2 open at     324,993   30 s
-                       once
-protocol      protocol 3 caches, 2 lines, 2 open at     4,418,602 680 s
-                       once, merged steps, no FENCE
-pipeline      pipeline 1 set of 1 way, 2 lines, 1 MSHR, 2,941,384 675 s
-                       1 victim, 2 replay slots, 1
-                       queue entry
-============= ======== ================================ ========= ==========
+============== ======== ================================ ========= ==========
+Run            Model    Size                             States    Time
+============== ======== ================================ ========= ==========
+protocol_line  protocol 3 caches, 1 line, 3 open at once 72,964    2 s
+protocol_pair  protocol 2 caches, 2 lines, 2 open at     324,993   13 s
+                        once
+protocol_three protocol 3 caches, 2 lines, 1 open at     1,127,695 67 s
+                        once, 2 queue entries
+pipeline       pipeline 1 set of 1 way, 2 lines, 1 MSHR, 2,941,384 431 s
+                        1 victim, 2 replay slots, 1
+                        queue entry
+============== ======== ================================ ========= ==========
 
-The run of three caches and two lines allows two misses, victims or CLEANs
-open at once over all caches and lines, out of six possible. Without that
-limit the run did not finish. With merged steps it had explored 2.0 million
-states after 707 s, and with the per-line request order and exhaustive
-symmetry reduction 0.4 million after 299 s, in both cases with the queue of
-unexplored states still growing. Two open at once is therefore the largest
-limit that passes, and a limit of three was not run. The run took 680 s on
-the shared host (load average above 30 on 8 cores), which is more than the
-five-minute budget of a model run. It used 520 s of CPU time, so three free
-cores finish it in about three minutes. It was kept because it is the only
-run that puts three caches on two lines with transactions in flight at
-once. The pipeline run, unchanged, also took 675 s on three threads at that
-load, against 179 to 266 s on eight threads before.
-
-The run ``protocol_full`` of ``make model-full`` checks the protocol model
-at three caches and two lines with every feature on: the separate CompAck
-and Writeback data steps (SPLIT_ACKS 1), the store performed with the grant
-(STORE_AT_GRANT 1), FENCE (FENCE_MODEL 1), an invalidation queue of two
-entries, so that both lines can be queued at once, and the deadlock check.
-It is not part of ``make model``. The verifier is generated with heuristic
-symmetry reduction over the cache and line scalarsets, packed states and a
-1 GiB initial seen set, runs on three threads under a virtual memory limit
-of 5 GB (FULL_MEMORY_KB) and is stopped after 21,600 s (FULL_TIMEOUT).
-FULL_OPEN_LIMIT sets the number of misses, victims and CLEANs open at once,
-six by default, which is no limit. The target prints the states, the wall
-time and the peak memory, and fails on any error, on a memory failure and
-on the time limit.
-
-No limit of open transactions fitted the time available on the shared host
-(load averages of 30 to 66 on 8 cores), so the requirement of a pass at
-three caches and two lines with every feature on is not met. The runs are
-listed below. Both were started by hand with the options of ``make
-model-full`` (generated C compiled with ``cc -O2 -mcx16 -pthread``) and
-stopped before they finished. The first run used exhaustive symmetry
-reduction and its log after 387 s was the last one written, because its
-output was block-buffered (the target now runs the verifier under ``stdbuf
--oL``). Memory was never the limit. Neither run found an error.
-
-========= ================ ============ ============== =========== ======= ====================
-Open      Symmetry         States       Queue at stop  Wall (CPU)  Peak    Result
-limit                      explored                                memory
-========= ================ ============ ============== =========== ======= ====================
-6 (none)  exhaustive       2.4 million  0.3 million    545 s       70 MB   Stopped, unfinished
-                           in 387 s                    (383 s)
-2         heuristic        23.8 million 1.3 million    4,907 s     519 MB  Stopped, unfinished
-                                                       (849 s)
-========= ================ ============ ============== =========== ======= ====================
-
-The verifier of the second run had 849 s of CPU time in 4,907 s of wall time
-on three threads, less than a fifth of one core. Its rate was about 28,000
-states per CPU second, and the queue of unexplored states was still growing
-when it was stopped, so a limit of two open transactions needs more than
-850 s of CPU time. The features-off run of ``make model`` at the same limit
-has 4.4 million states.
+The run of three caches and two lines, protocol_three, allows one miss,
+victim or CLEAN open at a time over all caches and lines, which is the
+largest limit found to finish within five minutes. At two open
+transactions the same size with only SPLIT_ACKS at 1 had explored 2,010,000
+states after 300 s on one thread (212 s of CPU time), with 307,700 states
+still queued, and was stopped. STORE_AT_GRANT and FENCE_MODEL alone were not
+tried at that limit. With all
+three steps merged, the run of the previous release at two open
+transactions had 4,418,602 states and took 680 s (520 s of CPU time), past
+the five-minute limit, so it was dropped from ``make model``. Runs at
+three caches, two lines and every step kept apart did not finish in
+earlier attempts at limits of two and six (23.8 million states after
+4,907 s at a limit of two, with heuristic symmetry reduction, 3 threads and
+no error).
 
 The protocol model leaves out data values beyond one freshness flag per
 copy, beats, LR/SC and the LR hold of CompAck, AMO (covered by the store
 path), ERROR responses, the delay of the response and data links, and the
 credits of the inbound links, which never run out at two lines. The run of
-three caches and two lines also leaves out three or more transactions open
-at once, FENCE, the store performed with the grant, and the separate
-CompAck and Writeback data steps. Three transactions on one line are
-covered by protocol_line, and the fence and the separate steps by
-protocol_line and protocol_pair.
+three caches and two lines also leaves out two or more transactions open
+at once, so two misses, a miss beside a victim, and two requests that
+cross at the home are not explored with three caches on two lines. Three
+transactions on one line are covered by protocol_line, and two
+transactions on two lines by protocol_pair, each with all three steps kept
+apart.
 
 The pipeline model leaves out P4 and P5, data, the data write buffer, byte
 merge, AMO and LR, the core interface queue, response backpressure and
@@ -1724,9 +1692,9 @@ Target              Runs
 ``make mutants``    Applies each row of ``dv/mutants/mutants.tsv`` to a copy of
                     the tree and runs its test (section 11.5), outside CI.
                     Fails when a row differs from its recorded result
-``make model``      The four Murphi runs of section 5 with rumur, outside CI.
-                    ``make model-full`` runs the protocol model with every
-                    feature on (section 5)
+``make model``      The four Murphi runs of section 5 with rumur, and the
+                    home node models when ``model/hn_model.mk`` is present,
+                    outside CI
 ``make formal``     The induction and pdr jobs of each property of section 6
                     side by side, then the BMC, cover and home-rule jobs,
                     outside CI, then one result line per property. Fails unless
@@ -2015,24 +1983,27 @@ snoop_bound       9 cycles at most over 96 snoops           20 at most
 11.1 Murphi models
 ------------------
 
-``make model`` passed every run with no error and no deadlock, with the
-states and times below. Wall times were taken on the shared 8-core host at
-load averages above 30, so they are upper bounds. Generating and compiling
-the four verifiers took 42 minutes more on that host.
+``make model`` ran on two threads on the shared 8-core host at a load
+average of about 14, with the states and times below. Wall times on that
+host are upper bounds. The home node models of ``model/hn_model.mk`` were
+not part of this run, because the file is not yet in the tree.
 
-============= ========= ======== ========
-Run           States    Wall     CPU
-============= ========= ======== ========
-protocol_line 72,964    5 s      3 s
-protocol_pair 324,993   30 s     21 s
-protocol      4,418,602 680 s    520 s
-pipeline      2,941,384 675 s    746 s
-============= ========= ======== ========
+============== ========= ======== ========
+Run            States    Wall     CPU
+============== ========= ======== ========
+protocol_line  72,964    2 s      3 s
+protocol_pair  324,993   13 s     22 s
+protocol_three 1,127,695 67 s     126 s
+pipeline       2,941,384 431 s    687 s
+============== ========= ======== ========
+
+The pipeline run took 431 s, past the five-minute limit of a model run,
+and has not been cut down in this release.
 
 Keeping the request order per line only took protocol_pair from 396,539
 states to 324,993, and the one-pass property check halved the time per
-state. The merged steps of the full-size run take the same two-cache run
-from 396,539 states to 126,990.
+state. The merged steps take the same two-cache run from 396,539 states to
+126,990.
 
 11.2 Coverage
 -------------
@@ -2386,9 +2357,12 @@ power-up rows that the register-file model draws in an initial block, so
 its rows start free like every other register. Without the define Yosys
 stops on that memory initialization, as it did on this release's tree in
 an attempt at row 26 on ``jl2_top`` of the formal build. With the define,
-``dv/formal/miter/run.sh 24`` proved row 24 again on this release's RTL
-(1361 registers equal in cycle 2, 244 s of solver time, 10 min 49 s in
-all, 3.3 GB at most) and told its control line apart.
+``dv/formal/miter/run.sh 24`` proved row 24 on the RTL before the
+registered core grant (1361 registers equal in cycle 2, 244 s of solver
+time, 10 min 49 s in all, 3.3 GB at most). That change removed the line of
+row 24, and ``dv/formal/miter/run.sh 153`` proved its successor, row 153,
+on this release's RTL (1361 registers equal in cycle 2, 275 s) and told
+its control line apart.
 
 ``make miter-plru`` (``dv/formal/miter/plru.sh``) checks row 26 at the
 victim outputs of ``jl2_plru`` instead of its registers, for the reason
@@ -2576,8 +2550,8 @@ Row    Change                           Proof                 Build   Time
        CLEAN flag in ``jl2_req_book``   invariant by                  195 s (pdr)
        instead of clearing it           k-induction (depth
                                         12) and by abc pdr
-153    Reset value of the response-slot ``make miter``,       formal  797 s in
-       counts of ``jl2_core_if``        ``jl2_top``, k = 2            all
+153    Reset value of the response-slot ``make miter``,       formal  275 s
+       counts of ``jl2_core_if``        ``jl2_top``, k = 2
 ====== ================================ ===================== ======= ===========
 
 The survivors are explained below. They stand in the known issues of the

@@ -74,7 +74,7 @@ brought up to date at each release.
 | `make elab` | Yosys reads the design and fails on latches, logic loops, undriven or multiply driven nets | CI |
 | `make mutants` | Applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy and runs its test, failing when a row differs from its recorded result | outside CI |
 | `make regress` | Long random seeds of every `dv/tests/*_long.list` | outside CI |
-| `make model` | Murphi protocol and pipeline models with rumur (`make model-full`: the three-cache protocol run with every feature on) | outside CI |
+| `make model` | Murphi protocol and pipeline models with rumur, each protocol run within five minutes, and the home node models of `model/hn_model.mk` when present | outside CI |
 | `make formal` | SymbiYosys proofs of the four properties on two caches of two sets, two ways and two MSHRs | outside CI |
 | `make eqy` | eqy equivalence proofs of the mutant rows listed in `dv/formal/eqy/rows.list`, after a planted control that must be found different | outside CI |
 | `make miter` | Reset-convergence proofs of mutant rows on `jl2_top` of the formal build (`dv/formal/miter/rows.list`) | outside CI |
@@ -171,7 +171,7 @@ Other runs, each with its target:
 | Run | Result |
 |---|---|
 | `make test` | 234 runs on nine builds: 233 passed, 1 failed (`tiny/rand_2c +IQ_LOAD`, listed), in `.ci/run` of 75c7e38 on two cores |
-| `make model` | four rumur runs of the previous release pass with no error and no deadlock: protocol at three caches and two lines with two open transactions (4,418,602 states), one line, a pair, and the pipeline (2,941,384 states). `make model-full` (three caches, two lines, every feature on) found no error but did not finish: 23.8 million states after 4,907 s at two open transactions |
+| `make model` | four rumur runs pass with no error and no deadlock, on two threads: `protocol_line` (3 caches, 1 line, 3 open at once, 72,964 states, 2 s), `protocol_pair` (2 caches, 2 lines, 2 open, 324,993 states, 13 s), `protocol_three` (3 caches, 2 lines, 1 open, 2 queue entries, 1,127,695 states, 67 s) and `pipeline` (2,941,384 states, 431 s). Every protocol run has split acknowledgements, store at grant and the fence model on. `protocol_three` leaves out two or more transactions open at once, and the pipeline run takes longer than five minutes |
 | `make formal` | "no message for a queued line" proved by k-induction (depth 6). Single ownership, dirty data once and the MSHR retire bound undecided: every property and all 15 harness invariants hold to depth 20 from reset, the induction step of single ownership fails at length 3, and abc pdr gave no result in 6,387 s. Run on the RTL of d7e4256 |
 | bound SVA | each of the four properties runs as a bound assertion in `make test`, and each was seen failing on a broken copy of this release's RTL, listed in `doc/verification.rst` section 6 |
 | `make formal-book` | the MSHR book invariant of `jl2_req_book` passes k-induction (depth 12) and abc pdr |
@@ -228,12 +228,16 @@ Other runs, each with its target:
   counter against the MSHR phases. The proofs ran on the RTL before this
   release's restructuring, and the harness reads internal signals of the
   restructured units, so `make formal` has not been run on this release.
-- The Murphi run at three caches and two lines with every feature on
-  (`make model-full`) has not finished at any open-transaction limit: at a
-  limit of two it had 23.8 million states after 4,907 s in 519 MB, with no
-  error. Time, not memory, was the limit. The passing run of `make model`
-  at that size still needs SPLIT_ACKS=0, STORE_AT_GRANT=0 and FENCE_MODEL=0
-  at two open transactions.
+- The pipeline run of `make model` takes 431 s, past the five-minute limit
+  of a model run, and has not been cut down.
+- The Murphi run at three caches and two lines (`protocol_three` of
+  `make model`) has every feature on but allows one open transaction at a
+  time, because at two it did not finish within five minutes with
+  SPLIT_ACKS alone kept apart (2.0 million states and 0.3 million queued
+  after 300 s on one thread). Two or
+  more transactions open at once are checked with three caches on one line
+  (`protocol_line`) and with two caches on two lines (`protocol_pair`), but
+  not with three caches on two lines.
 - `jl2_dirty_chk` waits at most 4,096 cycles with both outbound credits
   free for the handoff of dirty data, a testbench bound.
 - The T2 and T4 cases are each reached at one timing per sweep of their
