@@ -74,7 +74,7 @@ brought up to date at each release.
 | `make elab` | Yosys reads the design and fails on latches, logic loops, undriven or multiply driven nets | CI |
 | `make mutants` | Applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy and runs its test, failing when a row differs from its recorded result | outside CI |
 | `make regress` | Long random seeds of every `dv/tests/*_long.list` | outside CI |
-| `make model` | Murphi protocol and pipeline models with rumur (`make model-full`: the three-cache protocol run with every feature on) | outside CI |
+| `make model` | Murphi protocol and pipeline models with rumur, each protocol run within five minutes, and the home node models of `model/hn_model.mk` when present | outside CI |
 | `make formal` | SymbiYosys proofs of the four properties on two caches of two sets, two ways and two MSHRs | outside CI |
 | `make eqy` | eqy equivalence proofs of the mutant rows listed in `dv/formal/eqy/rows.list`, after a planted control that must be found different | outside CI |
 | `make miter` | Reset-convergence proofs of mutant rows on `jl2_top` of the formal build (`dv/formal/miter/rows.list`) | outside CI |
@@ -139,9 +139,11 @@ against 2,778 ps, before placement.
 | Build | RTL | Cells | Flops | Macros | Area | Worst setup slack | TNS |
 |---|---|---|---|---|---|---|---|
 | layout (32 KiB, 4 ways) | previous release | 181,546 | 24,020 | 57 | | +505.7 ps | 0 |
-| layout (32 KiB, 4 ways) | this release | 122,873 | 15,193 | 105 | 32,163.0 um2 | +512.3 ps | 0 |
+| layout (32 KiB, 4 ways) | this release, before the registered core grant | 122,873 | 15,193 | 105 | 32,163.0 um2 | +512.3 ps | 0 |
+| layout (32 KiB, 4 ways) | this release | 123,002 | 15,198 | 105 | 32,264.5 um2 | +550.4 ps | 0 |
 | default (256 KiB, 8 ways) | previous release (fbc8660) | 214,897 | 24,186 | 319 | | +551.6 ps | 0 |
-| default (256 KiB, 8 ways) | this release | 156,204 | 15,352 | 367 | 107,205.3 um2 | +523.5 ps | 0 |
+| default (256 KiB, 8 ways) | this release, before the registered core grant | 156,204 | 15,352 | 367 | 107,205.3 um2 | +523.5 ps | 0 |
+| default (256 KiB, 8 ways) | this release | 156,515 | 15,357 | 367 | 107,284.9 um2 | +567.9 ps | 0 |
 
 The worst path of both builds is the combinational APB read from
 `s_apb_paddr` to `s_apb_prdata`.
@@ -169,17 +171,17 @@ Other runs, each with its target:
 | Run | Result |
 |---|---|
 | `make test` | 234 runs on nine builds: 233 passed, 1 failed (`tiny/rand_2c +IQ_LOAD`, listed), in `.ci/run` of 75c7e38 on two cores |
-| `make model` | four rumur runs of the previous release pass with no error and no deadlock: protocol at three caches and two lines with two open transactions (4,418,602 states), one line, a pair, and the pipeline (2,941,384 states). `make model-full` (three caches, two lines, every feature on) found no error but did not finish: 23.8 million states after 4,907 s at two open transactions |
+| `make model` | four rumur runs pass with no error and no deadlock, on two threads: `protocol_line` (3 caches, 1 line, 3 open at once, 72,964 states, 2 s), `protocol_pair` (2 caches, 2 lines, 2 open, 324,993 states, 13 s), `protocol_three` (3 caches, 2 lines, 1 open, 2 queue entries, 1,127,695 states, 67 s) and `pipeline` (2,941,384 states, 431 s). Every protocol run has split acknowledgements, store at grant and the fence model on. `protocol_three` leaves out two or more transactions open at once, and the pipeline run takes longer than five minutes |
 | `make formal` | "no message for a queued line" proved by k-induction (depth 6). Single ownership, dirty data once and the MSHR retire bound undecided: every property and all 15 harness invariants hold to depth 20 from reset, the induction step of single ownership fails at length 3, and abc pdr gave no result in 6,387 s. Run on the RTL of d7e4256 |
 | bound SVA | each of the four properties runs as a bound assertion in `make test`, and each was seen failing on a broken copy of this release's RTL, listed in `doc/verification.rst` section 6 |
 | `make formal-book` | the MSHR book invariant of `jl2_req_book` passes k-induction (depth 12) and abc pdr |
-| `make miter` | mutant row 24 proved by reset convergence (all 1,361 registers equal two cycles after reset, 244 s of solver time, 3.3 GB), formal build only. The target now reads the sources with FORMAL defined, which it needs since the register-file model fills its rows at power-up |
+| `make miter` | mutant row 153 proved by reset convergence on this release's RTL (all 1,361 registers equal two cycles after reset, 275 s, `dv/formal/miter/run.sh 153`), formal build only. Row 24, proved the same way before, lost its line to the registered core grant. The target now reads the sources with FORMAL defined, which it needs since the register-file model fills its rows at power-up |
 | `make coverage` (one, two, small, tiny; `COV_CONFIGS`) | RTL of 81c274e: 98.9% of RTL lines (2,239 of 2,263), 98.2% of branches (856 of 872), 127 of 132 cover points merged; each build alone 95.6% to 97.1% of lines and 92.4% to 94.4% of branches. 181 of 182 runs passed, the other is the listed known failure `tiny/rand_2c +IQ_LOAD`. The other five builds were not measured. Previous figures on the same four builds (RTL of 35d1fae): 99.1%, 97.8%, 126 of 132, with the reasons for the lines not reached in `doc/verification.rst` |
 | `make regress` (rand, maint and fence lists) | previous release: 117 runs passed, 0 failed (clean clone of f87da75, fence list not run). This release, the three lists run by `dv/tb/run_tests.sh` on the nine builds of the `.ci/run` clone of 75c7e38: 144 of 182 runs finished in about 20 minutes, all passed (every `rand_long` run without `+IQ_LOAD`, every `maint_long` run, `fence_mp` seeds 101 to 105 and `fence_mp_nofence` 101 and 102 on two); the other 38, mostly fence seeds of iq1, small and sets4k and the `+IQ_LOAD` seeds, were stopped unfinished and have no result (`doc/verification.rst` section 11.4) |
 | `make eqy` | the planted control is found different; the earlier results for rows 24 and 26 were false passes of eqy's sat strategy and are withdrawn (the target now uses the sby strategy); row 26 differs in four of five builds |
 | `make gls` | reset and read tests passed on the layout netlist of the RTL of 5b38002 (`make synth-layout`, 122,873 cells): read compares 32 beats of 8 lines, reset finds no unknown control output in 2,265 cycles. The RTL has not changed since, only the simulation model of the register file |
 | `make miter-plru` | mutant row 26 proved unobservable on `jl2_plru` alone by abc pdr at 4 sets of 4 ways, 8 of 8 and 16 of 4, under an assumption argued in `doc/verification.rst` and not proved; the 128-set layout size was undecided after 20 minutes at frame 133 |
-| `make mutants` | 73 deliberate test bugs: 62 recorded killed, 4 survived (26, 47, 92, 141), 1 proved equivalent (24), 6 lost their lines (3, 14, 23, 39, 40, 97). The last whole run was release 1.0's (`.ci/run` of aa86204, every live row as recorded). Release 1.1's new rows were run one by one with `dv/mutants/run.sh`: 110, 112, 120, 130, 131 and 152 killed, 141 survived. In this release rows 17, 25, 30, 34, 41, 45, 50, 53, 55, 61, 81 and 90 were run again with `dv/mutants/run.sh` and gave their recorded result, and row 96 is killed by `large/snoop_bound +UPGRADE_STORM` (`dv/mutants/run.sh 96`; 34 cycles against 20 when run on past the checker) |
+| `make mutants` | 76 deliberate test bugs: 65 recorded killed, 2 survived (26, 47), 1 proved equivalent (153), 8 lost their lines (3, 11, 14, 23, 24, 39, 40, 97). The last whole run was release 1.0's (`.ci/run` of aa86204, every live row as recorded). Release 1.1's new rows were run one by one with `dv/mutants/run.sh`: 110, 112, 120, 130, 131 and 152 killed, 141 survived. In this release rows 17, 25, 30, 34, 41, 45, 50, 53, 55, 61, 81 and 90 were run again with `dv/mutants/run.sh` and gave their recorded result, and row 96 is killed by `large/snoop_bound +UPGRADE_STORM` (`dv/mutants/run.sh 96`; 34 cycles against 20 when run on past the checker). The test column now takes a seed (`config/test/seed`) and plusargs. On the RTL with the registered core grant, `dv/mutants/run.sh 141 92 154 155` killed 92 (`two/maint_pinned_miss`), 154 (`load_hit`) and 155 (`hit_rate`), and `dv/mutants/run.sh 141` killed 141 (`tiny/rand_2c/3`). Rows 11 and 24 lost their lines in that change |
 
 ## Known issues
 
@@ -190,9 +192,11 @@ Other runs, each with its target:
   - `jl2_tag_array` misses hold at BC by 1.8 ps (TNS -9.7 ps), from
     `snp_rd_set[0]` to a tile read address, with the tile's one-corner
     hold value.
-  - `jl2_req_pipe` misses setup by 277.8 ps on paths that enter and
+  - `jl2_req_pipe` missed setup by 277.8 ps on paths that enter and
     leave the block in one cycle (`core_rsp_reserve`), which carry both
-    833 ps port budgets. Registering them is an RTL change.
+    833 ps port budgets. The core grant and the response slot reservation
+    now leave the unit from flops. The unit has not been laid out again
+    since.
   - `jl2_mshr` misses setup by 98.0 ps after global route at far tile
     write addresses, with the two fill-buffer beats placed on opposite
     sides of the block by the tile placement script.
@@ -224,12 +228,16 @@ Other runs, each with its target:
   counter against the MSHR phases. The proofs ran on the RTL before this
   release's restructuring, and the harness reads internal signals of the
   restructured units, so `make formal` has not been run on this release.
-- The Murphi run at three caches and two lines with every feature on
-  (`make model-full`) has not finished at any open-transaction limit: at a
-  limit of two it had 23.8 million states after 4,907 s in 519 MB, with no
-  error. Time, not memory, was the limit. The passing run of `make model`
-  at that size still needs SPLIT_ACKS=0, STORE_AT_GRANT=0 and FENCE_MODEL=0
-  at two open transactions.
+- The pipeline run of `make model` takes 431 s, past the five-minute limit
+  of a model run, and has not been cut down.
+- The Murphi run at three caches and two lines (`protocol_three` of
+  `make model`) has every feature on but allows one open transaction at a
+  time, because at two it did not finish within five minutes with
+  SPLIT_ACKS alone kept apart (2.0 million states and 0.3 million queued
+  after 300 s on one thread). Two or
+  more transactions open at once are checked with three caches on one line
+  (`protocol_line`) and with two caches on two lines (`protocol_pair`), but
+  not with three caches on two lines.
 - `jl2_dirty_chk` waits at most 4,096 cycles with both outbound credits
   free for the handoff of dirty data, a testbench bound.
 - The T2 and T4 cases are each reached at one timing per sweep of their
@@ -246,17 +254,14 @@ Other runs, each with its target:
   clearing walk and the install logic, but is not proved, and the proof at
   the layout build's 128 sets did not finish. `make miter` cannot prove the
   row, because the PLRU rows of the two copies differ until written.
-- Mutant 141 (a `jl2_req_pipe` line of the merged fill beats) survives
-  `partial_store`; `tiny/rand_2c` seed 2 kills it, but the mutant runner
-  runs seed 1 only.
 - Mutant 47 survives, because it only lets a hit that meets a CLEAN's
   install op in the same cycle be answered before the Writeback data
   leaves, which the interface specification allows (section 6.3).
-- Mutant 92 (row 91's change, killed by `maint_pinned_miss` and
-  `maint_pinned_install`) survives `maint_pinned`, where the tag pin holds
-  the request.
-- Mutant 24 is proved equivalent only with the formal build's parameters,
+- Mutant 153 is proved equivalent only with the formal build's parameters,
   because the other builds are too large for `make miter`.
+- Mutant 141 is killed by seed 3 of `tiny/rand_2c` and not by seeds 1, 2
+  and 4 to 8, so its kill rests on one random seed until a directed test of
+  a reissue that meets a parking op of its line exists.
 - In mutant rows 90, 91, 94 and 95 a bound checker stops the run before
   the test's own check, so those checks were seen failing only with
   `+verilator+error+limit+1000`.
