@@ -1,10 +1,10 @@
 # ============================================================================
 # config.mk : OpenROAD flow settings for jl2_top on ASAP7
 # ============================================================================
-# Read by the stock flow for make synth and make pnr, and included by the
-# block configs of make pnr (syn/jl2_<unit>/config.mk). JL2_BUILD names the
-# build, JL2_UNIT the module synthesized as top (jl2_<unit>) and
-# JL2_TOP_PARAMS the top parameters as name/value pairs.
+# Read by the stock flow for make synth, and included by the unit configs of
+# make pnr (syn/jl2_<unit>/config.mk). JL2_BUILD names the build, JL2_UNIT
+# the module taken as top (jl2_<unit>) and JL2_TOP_PARAMS its parameters as
+# name/value pairs.
 
 JL2_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 JL2_BUILD      ?= default
@@ -51,42 +51,6 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # ============================================================================
-# Hierarchical layout
-# ============================================================================
-# make pnr builds jl2_top (JL2_BUILD=pnr) with each unit hardened first as
-# a block from its own config and then placed as a macro.
-ifeq ($(JL2_BUILD)-$(JL2_UNIT),pnr-top)
-export BLOCKS = jl2_core_if jl2_req_pipe jl2_tag_array jl2_data_ctrl \
-                jl2_mshr jl2_victim_buf jl2_snoop jl2_inv_queue \
-                jl2_fabric_if jl2_regs
-
-# Written by make pnr from the RTL, with the units as black boxes
-export VERILOG_FILES = $(WORK_HOME)/jl2_top_shell.v
-
-JL2_BLOCK_DIR = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(1)/base
-JL2_BLOCK_LIB = $(call JL2_BLOCK_DIR,$(1))/$(1)_$(2).lib
-
-# Each block writes one model per corner (<block>_WC.lib, <block>_BC.lib),
-# but the flow adds only <block>_typ.lib, which is never written. The list
-# is overridden to keep that file out, and each corner reads its own model,
-# so hold between blocks is timed on the BC models.
-override export ADDITIONAL_LIBS = $(JL2_MACRO_LIBS) \
-  $(foreach b,$(BLOCKS),$(call JL2_BLOCK_LIB,$(b),WC))
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(JL2_MACRO_LIBS) \
-  $(foreach b,$(BLOCKS),$(call JL2_BLOCK_LIB,$(b),WC))
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(JL2_MACRO_LIBS) \
-  $(foreach b,$(BLOCKS),$(call JL2_BLOCK_LIB,$(b),BC))
-
-# Channels between the blocks for the nets that join them
-export MACRO_PLACE_HALO = 10 10
-
-# Models come with the abstract LEF, which the flow's block rule makes
-$(foreach b,$(BLOCKS),$(foreach c,WC BC,$(eval \
-  $(call JL2_BLOCK_LIB,$(b),$(c)): $(call JL2_BLOCK_DIR,$(b))/$(b).lef ; \
-    @test -f $$$$@ || { echo "no block model $$$$@"; exit 1; })))
-endif
-
-# ============================================================================
 # Floorplan and placement
 # ============================================================================
 export CORE_UTILIZATION  ?= 40
@@ -98,3 +62,23 @@ export MACRO_PLACE_HALO   = 2 2
 # Pins one track apart. Units with 256-bit data ports (jl2_req_pipe has over
 # 5,000 pins) otherwise need a die far larger than their cells.
 export PLACE_PINS_ARGS    = -min_distance 1 -min_distance_in_tracks
+
+# ============================================================================
+# Unit layout
+# ============================================================================
+# make pnr lays out every unit as a design of its own, on every routing
+# layer of the platform and with its stock power grid.
+ifeq ($(JL2_BUILD),pnr)
+export DESIGN_NICKNAME = jl2_$(JL2_UNIT)
+export ABC_AREA        = 1
+
+# Hold is repaired 10 ps past zero, because the routed wires differ from
+# the global-route estimate that the last repair sees.
+export HOLD_SLACK_MARGIN = 10
+
+# The macro placer ran for over 100 minutes on the 32 tiles of
+# jl2_data_ctrl without a result, so the tiles are placed in columns by
+# syn/tile_place.tcl instead. Six-tile RAMs then fill one column pair each.
+export MACRO_PLACEMENT_TCL = $(JL2_ROOT)/syn/tile_place.tcl
+export JL2_TILE_COLUMN    ?= 3
+endif

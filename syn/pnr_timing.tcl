@@ -1,5 +1,5 @@
 # ============================================================================
-# pnr_timing.tcl : routed timing of a block or the top, both corners
+# pnr_timing.tcl : routed timing of a unit at both corners
 # ============================================================================
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
@@ -36,7 +36,7 @@ foreach {section command min_max} {
   }
 }
 
-# Worst path of each check, with the block pins it runs between in the top
+# Worst path of each check with its start and end
 puts $out "== worst_paths"
 foreach corner $::env(CORNERS) {
   foreach min_max {max min} {

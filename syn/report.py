@@ -214,7 +214,7 @@ def step_result(logs, stem):
     return Path(str(logs).replace("/logs/", "/results/")) / f"{stem}.odb"
 
 
-def stage_reached(logs, name):
+def stage_reached(logs):
     done = "nothing"
     done_time = 0.0
     for stem, step in FLOW_STEPS:
@@ -226,10 +226,6 @@ def stage_reached(logs, name):
             return done
         done = step
         done_time = result.stat().st_mtime
-    results = Path(str(logs).replace("/logs/", "/results/"))
-    abstract = results / f"{name}.lef"
-    if name != "jl2_top" and abstract.is_file() and abstract.stat().st_mtime >= done_time:
-        done = "abstract"
     return done
 
 
@@ -330,38 +326,39 @@ def pnr_figures(reports, logs):
     return figures
 
 
-# A block's abstract holds one timing model per corner, which the top reads
-# at that corner
-def block_models(name, reports):
-    results = Path(str(reports).replace("/reports/", "/results/"))
-    missing = [f"{name}_{corner}.lib" for corner in ("WC", "BC")
-               if not (results / f"{name}_{corner}.lib").is_file()]
-    if not (results / f"{name}.lef").is_file():
-        missing.append(f"{name}.lef")
-    # The flow's own models, written with both corners loaded, are replaced
-    logs = Path(str(reports).replace("/reports/", "/logs/"))
-    abstract_log = logs / "generate_abstract.log"
-    for corner in ("WC", "BC"):
-        model = results / f"{name}_{corner}.lib"
-        session = logs / f"jl2_model_{corner}.log"
-        if not session.is_file() or not model.is_file() or not abstract_log.is_file() \
-                or model.stat().st_mtime < abstract_log.stat().st_mtime:
-            missing.append(f"{corner} model written at {corner} alone ({session.name})")
-    return missing
-
-
-# Written by /usr/bin/time -v around the flow run
+# Written by /usr/bin/time -v -a, one record for each flow run of a unit
 def run_usage(path):
     text = read_text(path)
-    elapsed = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)", text)
-    memory = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
-    status = re.search(r"Exit status: (\d+)", text)
-    if not elapsed or not memory or not status:
+    elapsed = re.findall(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)", text)
+    memory = re.findall(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    status = re.findall(r"Exit status: (\d+)", text)
+    if not elapsed or len(elapsed) != len(memory) or len(elapsed) != len(status):
         raise ReportError(f"{path}: cannot parse run time, memory or exit status")
     seconds = 0.0
-    for field in elapsed.group(1).split(":"):
-        seconds = seconds * 60 + parse_number(field, path, "elapsed time")
-    return seconds, int(memory.group(1)) / 1024 ** 2, int(status.group(1))
+    for record in elapsed:
+        record_seconds = 0.0
+        for field in record.split(":"):
+            record_seconds = record_seconds * 60 + parse_number(field, path, "elapsed time")
+        seconds += record_seconds
+    return seconds, max(int(value) for value in memory) / 1024 ** 2, max(int(value) for value in status)
+
+
+# ============================================================================
+# Paths from inputs to outputs
+# ============================================================================
+# Written by syn/comb_paths.tcl on the synthesized unit, one line per pair
+# of buses: start, bits, end, bits, logic delay and slack
+def comb_paths(path):
+    found = sections(path, ["corner", "paths", "tile_outputs"])
+    paths = []
+    if found["paths"] != ["none"]:
+        for line in found["paths"]:
+            fields = line.split()
+            if len(fields) != 6:
+                raise ReportError(f"{path}: cannot parse path line '{line}'")
+            paths.append((fields[0], fields[2], parse_number(fields[4], path, "path delay"),
+                          parse_number(fields[5], path, "path slack")))
+    return paths
 
 
 # The flow closes every step log with its elapsed and CPU time and peak
@@ -390,7 +387,6 @@ def step_usage(logs):
 
 def report_pnr(name, reports, time_path):
     logs = Path(str(reports).replace("/reports/", "/logs/"))
-    block = name != "jl2_top"
     try:
         usage = run_usage(time_path)
         usage_text = f"{usage[0] / 60:.1f} min, peak {usage[1]:.1f} GB, exit {usage[2]}"
@@ -402,14 +398,13 @@ def report_pnr(name, reports, time_path):
                       f"two cores about {two_cores / 60:.0f} min")
     except ReportError as error:
         steps_text = f"unknown ({error})"
+    step = stage_reached(logs)
     try:
         figures = pnr_figures(reports, logs)
-        missing = block_models(name, reports) if block else []
-        if missing:
-            raise ReportError(f"abstract incomplete, missing {', '.join(missing)}")
+        figures["comb_paths"] = comb_paths(reports / "jl2_comb_paths.rpt")
     except ReportError as error:
         print(f"pnr {name}: not finished")
-        print(f"  last step done   {stage_reached(logs, name)}")
+        print(f"  step reached     {step}")
         print(f"  {error}")
         slack = last_setup_slack(logs)
         if slack:
@@ -419,6 +414,8 @@ def report_pnr(name, reports, time_path):
         return False
 
     misses = []
+    if step != FLOW_STEPS[-1][1]:
+        misses.append(f"flow stopped after {step}")
     if not figures["routed"]:
         misses.append("unrouted nets")
     if figures["drc"] > 0:
@@ -430,6 +427,7 @@ def report_pnr(name, reports, time_path):
             misses.append(f"hold at {corner}")
 
     print(f"pnr {name}")
+    print(f"  step reached     {step}")
     print(f"  routed           {'yes' if figures['routed'] else 'no'}")
     for corner in figures["corners"]:
         print(f"  setup slack {corner}   {figures['setup_ws'][corner]:.1f} ps, "
@@ -450,8 +448,9 @@ def report_pnr(name, reports, time_path):
         else:
             print(f"  {label:<16} {worst[0]:.1f} ps, {worst[1]} -> {worst[2]}")
     print(f"  tile outputs     {', '.join(figures['tile_outputs']) or 'none'}")
-    if block:
-        print(f"  models           {name}_WC.lib, {name}_BC.lib")
+    print(f"  input to output  {len(figures['comb_paths'])} bus pairs after synthesis")
+    for start, end, delay, slack in figures["comb_paths"]:
+        print(f"    {start} -> {end}, {delay:.1f} ps, slack {slack:.1f} ps (WC)")
     print(f"  last run         {usage_text}")
     print(f"  flow steps       {steps_text}")
     print(f"  result           {'met' if not misses else 'missed: ' + ', '.join(misses)}")
@@ -483,7 +482,7 @@ def main():
         print(f"report: {error}", file=sys.stderr)
         return 1
     if not passed:
-        print("report: layout unfinished or missed for the top or a block", file=sys.stderr)
+        print("report: a unit is unfinished or missed", file=sys.stderr)
         return 1
     return 0
 

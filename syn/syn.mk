@@ -5,7 +5,6 @@
 
 SYN_DIR      := $(BUILD)/syn
 SYN_BUILDS   := default layout
-PNR_BUILD    := pnr
 SYN_CONFIG   := $(abspath syn/config.mk)
 SYN_TOOLS    := yosys openroad python3
 FLOW_CORES   ?= 2
@@ -72,41 +71,72 @@ $(addprefix synth-paths-,$(SYN_BUILDS)): synth-paths-%: syn-tools
 # ============================================================================
 # Layout
 # ============================================================================
-# jl2_top of the layout build (32 KiB, 4 ways) is laid out in the flow's
-# hierarchical mode. Every unit is a block with its own config
-# (syn/jl2_<unit>/config.mk), hardened at the build's parameters with its
-# RAM macros inside and written as an abstract. jl2_top is then placed and
-# routed with the blocks as macros, and its timing includes every path
-# between blocks. make -jN pnr hardens N blocks at a time.
-PNR_UNITS := core_if req_pipe tag_array data_ctrl mshr victim_buf snoop \
-             inv_queue fabric_if regs
+# jl2_top of the layout build is too large to lay out flat, so every unit it
+# instances is laid out as a design of its own, from its config
+# (syn/jl2_<unit>/config.mk, which includes syn/config.mk) and the one SDC.
+# Paths between units are timed whole by make synth. The order puts the
+# longest runs first, so make -jN pnr finishes early.
+PNR_UNITS := data_ctrl mshr snoop victim_buf fabric_if inv_queue regs \
+             tag_array req_pipe core_if
+PNR_DIR   := $(SYN_DIR)/pnr
 
-PARAMS_pnr := $(PARAMS_layout)
-PNR_DIR    := $(SYN_DIR)/$(PNR_BUILD)
+# Parameters that jl2_top passes each unit. A unit gets those of the layout
+# build among them, and its defaults, which are jl2_top's, for the rest.
+PNR_PASSED_core_if    := PADDR_WIDTH
+PNR_PASSED_req_pipe   := CAPACITY WAYS MSHRS IQ_DEPTH VICTIMS SNOOP_DEPTH PADDR_WIDTH
+PNR_PASSED_tag_array  := CAPACITY WAYS PADDR_WIDTH
+PNR_PASSED_data_ctrl  := CAPACITY WAYS
+PNR_PASSED_mshr       := CAPACITY WAYS MSHRS VICTIMS IQ_DEPTH PADDR_WIDTH
+PNR_PASSED_victim_buf := VICTIMS PADDR_WIDTH
+PNR_PASSED_snoop      := CAPACITY WAYS IQ_DEPTH VICTIMS SNOOP_DEPTH PADDR_WIDTH
+PNR_PASSED_inv_queue  := IQ_DEPTH PADDR_WIDTH
+PNR_PASSED_fabric_if  := CAPACITY WAYS VICTIMS MSHRS IQ_DEPTH SNOOP_DEPTH PADDR_WIDTH
+PNR_PASSED_regs       := CAPACITY WAYS MSHRS IQ_DEPTH VICTIMS SNOOP_DEPTH PADDR_WIDTH
 
-pnr_flow    = $(call flow_make,$(PNR_BUILD)) $(if $(1),DESIGN_CONFIG=$(abspath syn/jl2_$(1)/config.mk))
-pnr_name    = jl2_$(if $(1),$(1),top)
-pnr_reports = $(abspath $(PNR_DIR))/reports/asap7/jl2_$(PNR_BUILD)$(if $(1),_jl2_$(1))/base
-pnr_args    = $(call pnr_name,$(1))=$(call pnr_reports,$(1)),$(abspath $(PNR_DIR))/$(call pnr_name,$(1)).time
+pnr_params  = $(filter $(addsuffix =%,$(PNR_PASSED_$(1))),$(PARAMS_layout))
+pnr_flow    = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
+  make --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/jl2_$(1)/config.mk) \
+  WORK_HOME=$(abspath $(PNR_DIR)) \
+  JL2_BUILD=pnr \
+  JL2_TOP_PARAMS="$(subst =, ,$(call pnr_params,$(1)))" \
+  NUM_CORES=$(FLOW_CORES)
+pnr_reports = $(abspath $(PNR_DIR))/reports/asap7/jl2_$(1)/base
+pnr_log     = $(PNR_DIR)/jl2_$(1)
+pnr_args    = jl2_$(1)=$(call pnr_reports,$(1)),$(abspath $(call pnr_log,$(1))).time
 
-# Each run is timed for its wall-clock time and peak memory
-define pnr_run
+.PHONY: pnr pnr-report $(addprefix pnr-unit-,$(PNR_UNITS))
+
+# Reports every unit, also after a failed run
+pnr:
+	@status=0; $(MAKE) --no-print-directory -k $(addprefix pnr-unit-,$(PNR_UNITS)) || status=1; \
+	  $(MAKE) --no-print-directory pnr-report || status=1; exit $$status
+
+pnr-report:
+	@python3 syn/report.py pnr $(foreach u,$(PNR_UNITS),$(call pnr_args,$(u)))
+
+# A unit is synthesized first and its paths from inputs to outputs listed,
+# then laid out and timed at both corners. Each flow run appends its wall
+# time and peak memory to jl2_<unit>.time, and the flow redoes a step only
+# when its inputs changed.
+$(addprefix pnr-unit-,$(PNR_UNITS)): pnr-unit-%: syn-tools
 	@mkdir -p $(PNR_DIR)
-	@echo "pnr $(call pnr_name,$(1)): $(PARAMS_pnr)"
-	@/usr/bin/time -v -o $(PNR_DIR)/$(call pnr_name,$(1)).time $(call pnr_flow,$(1)) $(2) \
-	  > $(PNR_DIR)/$(call pnr_name,$(1)).log 2>&1 \
-	  || { tail -30 $(PNR_DIR)/$(call pnr_name,$(1)).log; \
-	       echo "pnr $(call pnr_name,$(1)): flow failed, see $(PNR_DIR)/$(call pnr_name,$(1)).log"; exit 1; }
-	@rm -f $(call pnr_reports,$(1))/jl2_pnr_timing.rpt
-	@$(call pnr_flow,$(1)) RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=jl2_pnr_timing run \
-	  > $(PNR_DIR)/$(call pnr_name,$(1)).timing.log 2>&1 \
-	  || { tail -30 $(PNR_DIR)/$(call pnr_name,$(1)).timing.log; \
-	       echo "pnr $(call pnr_name,$(1)): timing failed, see $(PNR_DIR)/$(call pnr_name,$(1)).timing.log"; exit 1; }
-endef
+	@rm -f $(call pnr_log,$*).time $(call pnr_reports,$*)/jl2_comb_paths.rpt $(call pnr_reports,$*)/jl2_pnr_timing.rpt
+	@echo "pnr jl2_$*: $(or $(call pnr_params,$*),default parameters)"
+	@/usr/bin/time -v -a -o $(call pnr_log,$*).time $(call pnr_flow,$*) synth > $(call pnr_log,$*).log 2>&1 \
+	  || { tail -30 $(call pnr_log,$*).log; echo "pnr jl2_$*: synthesis failed, see $(call pnr_log,$*).log"; exit 1; }
+	@$(call pnr_flow,$*) RUN_SCRIPT=$(abspath syn/comb_paths.tcl) RUN_LOG_NAME_STEM=jl2_comb_paths run \
+	  > $(call pnr_log,$*).comb.log 2>&1 \
+	  || { tail -30 $(call pnr_log,$*).comb.log; echo "pnr jl2_$*: path list failed, see $(call pnr_log,$*).comb.log"; exit 1; }
+	@/usr/bin/time -v -a -o $(call pnr_log,$*).time $(call pnr_flow,$*) finish >> $(call pnr_log,$*).log 2>&1 \
+	  || { tail -30 $(call pnr_log,$*).log; echo "pnr jl2_$*: flow failed, see $(call pnr_log,$*).log"; exit 1; }
+	@$(call pnr_flow,$*) RUN_SCRIPT=$(abspath syn/pnr_timing.tcl) RUN_LOG_NAME_STEM=jl2_pnr_timing run \
+	  > $(call pnr_log,$*).timing.log 2>&1 \
+	  || { tail -30 $(call pnr_log,$*).timing.log; echo "pnr jl2_$*: timing failed, see $(call pnr_log,$*).timing.log"; exit 1; }
 
 # One unit of the layout build synthesized alone, with the layout's ABC
 # script, for its cell count
-$(foreach u,$(PNR_UNITS),$(eval PARAMS_unit_$(u) := $(PARAMS_layout)))
+$(foreach u,$(PNR_UNITS),$(eval PARAMS_unit_$(u) := $(call pnr_params,$(u))))
 
 .PHONY: $(addprefix synth-unit-,$(PNR_UNITS))
 
@@ -116,51 +146,6 @@ $(addprefix synth-unit-,$(PNR_UNITS)): synth-unit-%: syn-tools
 	@$(call flow_make,unit_$*) JL2_UNIT=$* ABC_AREA=1 synth > $(SYN_DIR)/unit_$*/synth.log 2>&1 \
 	  || { tail -30 $(SYN_DIR)/unit_$*/synth.log; echo "synth-unit $*: flow failed, see $(SYN_DIR)/unit_$*/synth.log"; exit 1; }
 	@python3 syn/report.py synth-stat $*=$(call syn_reports,unit_$*)
-
-.PHONY: pnr pnr-report pnr-top $(addprefix pnr-block-,$(PNR_UNITS))
-
-# Reports every block and the top, also after a failed run
-pnr:
-	@status=0; $(MAKE) --no-print-directory -k pnr-top || status=1; \
-	  python3 syn/report.py pnr $(foreach u,top $(PNR_UNITS),$(call pnr_args,$(filter-out top,$(u)))) \
-	  || status=1; exit $$status
-
-pnr-report:
-	@python3 syn/report.py pnr $(foreach u,top $(PNR_UNITS),$(call pnr_args,$(filter-out top,$(u))))
-
-# A block runs the flow's own block target, as the top's flow would, and
-# then writes its timing models again one corner at a time. The target
-# is made together with <block>_typ.lib, which is never written with two
-# corners, and the top's flow would harden the block again on every run
-# while it is missing. The name is linked to the WC model, which the top
-# reads in its place.
-$(addprefix pnr-block-,$(PNR_UNITS)): pnr-block-%: syn-tools
-	$(call pnr_run,$*,generate_abstract)
-	@for corner in WC BC; do \
-	  $(call pnr_flow,$*) CORNERS=$$corner RUN_SCRIPT=$(abspath syn/block_model.tcl) \
-	    RUN_LOG_NAME_STEM=jl2_model_$$corner run > $(PNR_DIR)/jl2_$*.model_$$corner.log 2>&1 \
-	    || { tail -20 $(PNR_DIR)/jl2_$*.model_$$corner.log; echo "pnr jl2_$*: $$corner model failed"; exit 1; }; \
-	done
-	@ln -sf jl2_$*_WC.lib $(subst /reports/,/results/,$(call pnr_reports,$*))/jl2_$*_typ.lib
-
-# jl2_top is read by the flow as a netlist of its unit instances, written
-# from the RTL by syn/top_shell.tcl with the units as black boxes
-PNR_SHELL   := $(PNR_DIR)/jl2_top_shell.v
-PNR_SOURCES := $(shell grep -v -e '^+' -e '^\#' -e '^$$' $(RTL_F))
-
-$(PNR_SHELL): $(PNR_SOURCES) $(RTL_F) syn/top_shell.tcl | syn-tools
-	@mkdir -p $(PNR_DIR)
-	@JL2_SHELL_OUT=$(abspath $@) \
-	  JL2_SHELL_PARAMS="$(subst =, ,$(PARAMS_pnr))" \
-	  JL2_SHELL_UNITS="$(addprefix jl2_,$(PNR_UNITS))" \
-	  JL2_SHELL_MACROS="fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46" \
-	  JL2_SHELL_LIBS="$(foreach m,128x64 64x64 32x46,$(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_$(m).lib)" \
-	  JL2_SHELL_INCLUDE=rtl/include JL2_SHELL_FILES="$(PNR_SOURCES)" \
-	  yosys -q -l $(PNR_DIR)/jl2_top_shell.log -c syn/top_shell.tcl > /dev/null \
-	  || { tail -20 $(PNR_DIR)/jl2_top_shell.log; echo "pnr jl2_top: netlist of the units failed"; exit 1; }
-
-pnr-top: $(addprefix pnr-block-,$(PNR_UNITS)) $(PNR_SHELL)
-	$(call pnr_run,)
 
 # ============================================================================
 # Gate-level tests

@@ -1,7 +1,7 @@
 # ============================================================================
-# config.mk : jl2_core_if block of make pnr
+# config.mk : jl2_core_if laid out alone by make pnr
 # ============================================================================
 
 override JL2_UNIT = core_if
 
-include $(dir $(lastword $(MAKEFILE_LIST)))../jl2_block.mk
+include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk

@@ -1,7 +1,7 @@
 # ============================================================================
-# config.mk : jl2_fabric_if block of make pnr
+# config.mk : jl2_fabric_if laid out alone by make pnr
 # ============================================================================
 
 override JL2_UNIT = fabric_if
 
-include $(dir $(lastword $(MAKEFILE_LIST)))../jl2_block.mk
+include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk

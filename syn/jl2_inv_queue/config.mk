@@ -1,7 +1,7 @@
 # ============================================================================
-# config.mk : jl2_inv_queue block of make pnr
+# config.mk : jl2_inv_queue laid out alone by make pnr
 # ============================================================================
 
 override JL2_UNIT = inv_queue
 
-include $(dir $(lastword $(MAKEFILE_LIST)))../jl2_block.mk
+include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk

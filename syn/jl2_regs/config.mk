@@ -1,7 +1,7 @@
 # ============================================================================
-# config.mk : jl2_regs block of make pnr
+# config.mk : jl2_regs laid out alone by make pnr
 # ============================================================================
 
 override JL2_UNIT = regs
 
-include $(dir $(lastword $(MAKEFILE_LIST)))../jl2_block.mk
+include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk

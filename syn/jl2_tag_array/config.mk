@@ -1,10 +1,10 @@
 # ============================================================================
-# config.mk : jl2_tag_array block of make pnr
+# config.mk : jl2_tag_array laid out alone by make pnr
 # ============================================================================
 
 override JL2_UNIT = tag_array
 
-include $(dir $(lastword $(MAKEFILE_LIST)))../jl2_block.mk
+include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 
 # Six tiles and little logic. At 40% the tiles do not fit the die.
 export CORE_UTILIZATION = 20

@@ -1,8 +1,7 @@
 # ============================================================================
-# config.mk : jl2_victim_buf block of make pnr
+# config.mk : jl2_victim_buf laid out alone by make pnr
 # ============================================================================
 
 override JL2_UNIT = victim_buf
 
-include $(dir $(lastword $(MAKEFILE_LIST)))../jl2_block.mk
-
+include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
