@@ -409,7 +409,7 @@ def report_pnr(name, reports, time_path):
         slack = last_setup_slack(logs)
         if slack:
             print(f"  setup slack      {slack[1]:.1f} ps after {slack[0]}")
-        print(f"  last run         {usage_text}")
+        print(f"  runs ended       {usage_text}")
         print(f"  flow steps       {steps_text}")
         return False
 
@@ -451,7 +451,7 @@ def report_pnr(name, reports, time_path):
     print(f"  input to output  {len(figures['comb_paths'])} bus pairs after synthesis")
     for start, end, delay, slack in figures["comb_paths"]:
         print(f"    {start} -> {end}, {delay:.1f} ps, slack {slack:.1f} ps (WC)")
-    print(f"  last run         {usage_text}")
+    print(f"  runs ended       {usage_text}")
     print(f"  flow steps       {steps_text}")
     print(f"  result           {'met' if not misses else 'missed: ' + ', '.join(misses)}")
     return not misses
