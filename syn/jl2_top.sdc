@@ -22,6 +22,7 @@ set input_delay_min    40
 set output_delay_max  833
 set output_delay_min  -20
 set tile_hold_margin  120
+set apply_grant_share 400
 set port_driver       BUFx2_ASAP7_75t_R
 set port_load         4.0
 
@@ -69,5 +70,24 @@ if {[llength $tiles] > 0} {
   if {[llength $tile_outputs] > 0} {
     set_output_delay -clock clk -min [expr {$output_delay_min - $tile_hold_margin}] \
       -reference_pin $clock_reference $tile_outputs
+  }
+}
+
+# ============================================================================
+# Paths through a unit
+# ============================================================================
+# jl2_req_pipe grants the head of jl2_inv_queue in the cycle that its inputs
+# from jl2_mshr, jl2_core_if and jl2_data_ctrl arrive, so the grant cannot
+# meet two port budgets. jl2_inv_queue takes it through a few gates into its
+# flops, so its share of the cycle is cut to 400 ps and jl2_req_pipe gets
+# the rest.
+switch -- [current_design] {
+  jl2_req_pipe {
+    set_output_delay -clock clk -max $apply_grant_share \
+      -reference_pin $clock_reference [get_ports iq_apply_grant]
+  }
+  jl2_inv_queue {
+    set_input_delay -clock clk -max [expr {$clk_period - $apply_grant_share}] \
+      -reference_pin $clock_reference [get_ports iq_apply_grant]
   }
 }

@@ -387,17 +387,20 @@ def step_usage(logs):
 
 def report_pnr(name, reports, time_path):
     logs = Path(str(reports).replace("/reports/", "/logs/"))
+    unread = []
     try:
         usage = run_usage(time_path)
         usage_text = f"{usage[0] / 60:.1f} min, peak {usage[1]:.1f} GB, exit {usage[2]}"
     except ReportError as error:
         usage_text = f"unknown ({error})"
+        unread.append("run time")
     try:
         cpu_total, two_cores, step_peak = step_usage(logs)
         steps_text = (f"CPU {cpu_total / 60:.1f} min, largest step {step_peak:.1f} GB, "
                       f"two cores about {two_cores / 60:.0f} min")
     except ReportError as error:
         steps_text = f"unknown ({error})"
+        unread.append("step times")
     step = stage_reached(logs)
     try:
         figures = pnr_figures(reports, logs)
@@ -413,7 +416,7 @@ def report_pnr(name, reports, time_path):
         print(f"  flow steps       {steps_text}")
         return False
 
-    misses = []
+    misses = [f"{what} not read" for what in unread]
     if step != FLOW_STEPS[-1][1]:
         misses.append(f"flow stopped after {step}")
     if not figures["routed"]:
