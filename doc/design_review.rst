@@ -134,14 +134,13 @@ T4   Two writers of the snoop data slots in one   serious  One tile per writer, 
      copy from the snoop lookup). A one-write
      tile keeps one, and the other entry later
      sends random dirty data
-T5   The register-file Liberty has one corner, so serious  Open. Tile outputs are to be registered  Read from the RTL of
-     a block output driven from a tile has the             in flops before they leave a block.      d7e4256 (implementation
-     slow-corner tile delay in the block's BC              Registering ``rd_data0`` and             section 7.3). ``make pnr``
-     model, and hold between blocks is checked             ``rd_data1`` adds a cycle to the load    hardened jl2_tag_array
-     at BC with it. ``jl2_tag_array`` drives               hit, which is at its 5-cycle limit,      with tiles, which misses
-     ``core_rd_row`` and ``snp_rd_row`` straight           so that change needs a review of its     BC hold by 1.8 ps at a
-     from its tiles, ``jl2_mshr``                          own                                      tile read address. The
-     ``fill_rd_data`` and ``jl2_data_ctrl``                                                         top was not assembled
-     ``rd_data0`` and ``rd_data1`` through
+T5   The register-file Liberty has one corner, so serious  Such outputs are not registered. They    ``make pnr``: after global
+     a unit output driven from a tile without a            are hold-checked with 120 ps of extra    route ``jl2_data_ctrl``
+     flop is hold-checked at BC with the slow              margin in the SDC, which covers the      holds with the margin
+     tile delay. ``jl2_tag_array`` drives                  tile's corner spread (implementation     (+10.3 ps, one buffer on
+     ``core_rd_row`` and ``snp_rd_row`` straight           sections 3 and 7.4). A flop on           ``rd_data0``), and so does
+     from its tiles, ``jl2_mshr``                          ``rd_data0`` and ``rd_data1`` would add  ``jl2_mshr``. Routed
+     ``fill_rd_data``, and ``jl2_data_ctrl``               a cycle to the 5-cycle load hit          figures and
+     ``rd_data0`` and ``rd_data1`` through                                                          ``jl2_tag_array`` not run
      selects only
 ==== ============================================ ======== ======================================== ==========================

@@ -31,13 +31,12 @@ Build     Parameters                                     Target
 ========= ============================================== =======================
 default   Default parameters (256 KiB, 8 ways)           ``make synth``
 layout    CAPACITY=32768 WAYS=4                          ``make synth``
-pnr       CAPACITY=32768 WAYS=4, ten blocks (section 7)  ``make pnr``
+pnr       CAPACITY=32768 WAYS=4, ten units (section 7)   ``make pnr``
 ========= ============================================== =======================
 
-The layout build synthesizes to about 181,000 cells, which is more than the
-flow places and routes flat within the run time and memory of one machine.
-``make pnr`` therefore lays it out in the flow's hierarchical mode, with each
-unit hardened as a block, as section 7 describes.
+The layout build synthesizes to about 123,000 cells, more than the flow
+places and routes flat in the 24 GB of one machine. ``make pnr`` therefore
+lays out each unit as a design of its own, as section 7 describes.
 
 2 Register-file macros
 ======================
@@ -56,32 +55,47 @@ simulation.
 
 One clock, ``clk``, has a period of 2778 ps (360 MHz). Every neighbour is
 assumed to launch and capture on flops at the port and to use 30% of the
-cycle for its own logic and wire. The SDC has no timing exception, and it
-names no design, so it serves ``jl2_top`` and every block of the layout.
+cycle for its own logic and wire, which leaves a unit 70% of the cycle from
+an input to a flop and from a flop to an output. The same SDC serves
+``jl2_top`` and every unit laid out by ``make pnr``. It names a unit only for
+the one port pair that has a budget of its own (section 7.3).
 
 Input and output delays are given from the clock pin of one register of the
-block (``-reference_pin``). Before clock-tree synthesis that pin has an ideal
+design (``-reference_pin``). Before clock-tree synthesis that pin has an ideal
 arrival and the delays are those of the table. Afterwards they include the
 insertion delay of the tree, which a neighbour's flops see too. Given from
 the ideal clock, every input of ``jl2_fabric_if`` failed hold by 57 ps at BC
 and 114 ps at WC after the tree was built, and an output check was short by
 the whole insertion delay in setup (``jl2_mshr`` missed by 0.004 ps at
-``ack_line[32]``). ``jl2_top`` has no register of its own in the
-hierarchical layout, so there the delays are given from the clock pin of
-one block.
+``ack_line[32]``).
 
-The port constraints are listed below.
+The port budgets are listed below. Every port but ``clk`` has its own
+minimum and maximum delay.
 
 ====================== ========== ==============================================
 Constraint             Value      Ports
 ====================== ========== ==============================================
-Input delay, maximum   833 ps     All inputs but ``clk``
+Input delay, maximum   833 ps     All inputs but ``clk`` and the one below
+Input delay, maximum   2,378 ps   ``iq_apply_grant`` of ``jl2_inv_queue``
 Input delay, minimum   40 ps      All inputs but ``clk``
-Output delay, maximum  833 ps     All outputs
-Output delay, minimum  -20 ps     All outputs
+Output delay, maximum  833 ps     All outputs but the one below
+Output delay, maximum  400 ps     ``iq_apply_grant`` of ``jl2_req_pipe``
+Output delay, minimum  -20 ps     Outputs not reached from a register-file tile
+Output delay, minimum  -140 ps    Outputs reached from a register-file tile
+                                  through logic alone
 Driving cell           BUFx2      All inputs but ``clk``
 Load                   4.0 fF     All outputs
 ====================== ========== ==============================================
+
+The register-file Liberty views have one corner, so an output driven from a
+tile without a flop is hold-checked at BC with the 218 ps clock-to-data delay
+of that view. The platform's cells are about twice as fast at BC as at WC
+(``DFFHQNx1`` clock to ``QN`` 78 ps at WC and 39 ps at BC), so the tile can be
+113 ps faster at BC than its view. Such an output therefore has 120 ps of
+extra hold margin, given as a lower minimum output delay. The SDC finds
+these outputs itself by tracing the fan-out of every tile output pin to the
+ports, so the same file serves every unit and the top (review row T5, section
+7.4).
 
 The analysis corners are listed below.
 
@@ -247,317 +261,383 @@ The tests were seen to fail on broken copies of the netlist, as section
 7 Layout
 ========
 
-7.1 Hierarchy
--------------
+7.1 Units
+---------
 
-``make pnr`` lays out ``jl2_top`` of the layout build (32 KiB, 4 ways, every
-other parameter at its default) in the hierarchical mode of the flow
-(``BLOCKS``). Each of the ten units instanced by ``jl2_top`` is a block with
-its own configuration, ``syn/jl2_<unit>/config.mk``, which names the unit and
-includes the shared block settings of ``syn/jl2_block.mk`` and through them
-``syn/config.mk``. Every block is synthesized, placed and routed to GDS at
-the parameters of the build, with the register-file tiles of its RAM wrappers
-inside it. It is then written as an abstract: a LEF view and one Liberty
-timing model per corner. ``jl2_top`` is synthesized with the blocks as black
-boxes and placed, routed and timed with the blocks as macros, so every path
-that crosses blocks is timed whole on the blocks' models. One SDC
-(``syn/jl2_top.sdc``) constrains every block and the top.
+``make pnr`` lays out the layout build (32 KiB, 4 ways, every other
+parameter at its default) unit by unit. ``jl2_top`` of that build
+synthesizes to about 123,000 cells, and a flat layout of 60,000 cells on
+ASAP7 already takes 18 GB, so the build is more than a 24 GB machine lays
+out flat. The requirements allow a design past 40,000 cells to be laid out
+unit by unit from one configuration and SDC. Each of the ten units
+instanced by ``jl2_top`` is therefore placed and routed as a design of its
+own in the stock flow, with its register-file tiles inside it. The top is
+not assembled.
 
-The blocks and their register-file tiles are listed below.
+A unit's configuration, ``syn/jl2_<unit>/config.mk``, names the unit,
+includes the shared ``syn/config.mk`` and adds the unit's own core size and
+tile columns where it needs them. Every unit reads the one SDC,
+``syn/jl2_top.sdc``. A unit gets the parameters that ``jl2_top`` passes it,
+at the values of the layout build: those of CAPACITY=32768 and WAYS=4 that
+it takes, and the defaults, which equal those of ``jl2_top``, for the rest.
 
-============== ============================== =================================
-Block          Tiles                          Own settings
-============== ============================== =================================
-jl2_req_pipe   7 ``fakeregfile_32x46``        .
-jl2_mshr       12 ``fakeregfile_32x46``       .
-jl2_data_ctrl  32 ``fakeregfile_128x64``      Tiles in columns of four, 25%
-                                              utilization, pins on the top
-                                              and bottom edges
-jl2_tag_array  6 ``fakeregfile_128x64``       20% utilization, core 1.5 times
-                                              as tall as wide
-jl2_victim_buf 12 ``fakeregfile_32x46``       .
-jl2_snoop      24 ``fakeregfile_32x46``       Tiles in columns of four, 25%
-                                              utilization
-jl2_core_if    12 ``fakeregfile_32x46``       .
-jl2_fabric_if  none                           .
-jl2_inv_queue  none                           .
-jl2_regs       none                           .
-============== ============================== =================================
+The units and their own settings are listed below.
 
-``make pnr`` hardens the blocks one after another and then lays out the top.
-``make -jN pnr`` hardens N blocks at once, and ``make pnr-block-<unit>``
-hardens one. ``FLOW_CORES`` sets the threads of each run. Every run works in
-``build/syn/pnr``, and the flow redoes a step only when its inputs changed.
-``make pnr`` then prints the figures of the top and of every block through
-``syn/report.py``, and ``make pnr-report`` prints them again. Both fail when
-a block or the top is unfinished, misses timing or has a router DRC
-violation, or when a report, a line of it or a block model is missing.
+============== =================== ========================= ==========================
+Unit           Parameters set      Tiles                     Own settings
+============== =================== ========================= ==========================
+jl2_data_ctrl  CAPACITY, WAYS      32 ``fakeregfile_128x64`` Columns of four, 25%
+                                                             utilization, pins on the
+                                                             top and bottom edges
+jl2_mshr       CAPACITY, WAYS      12 ``fakeregfile_32x46``  .
+jl2_snoop      CAPACITY, WAYS      24 ``fakeregfile_32x46``  Columns of four, 25%
+                                                             utilization
+jl2_victim_buf none                12 ``fakeregfile_32x46``  .
+jl2_fabric_if  CAPACITY, WAYS      none                      .
+jl2_inv_queue  none                none                      .
+jl2_regs       CAPACITY, WAYS      none                      .
+jl2_tag_array  CAPACITY, WAYS      6 ``fakeregfile_128x64``  20% utilization, core 1.5
+                                                             times as tall as wide
+jl2_req_pipe   CAPACITY, WAYS      7 ``fakeregfile_32x46``   .
+jl2_core_if    none                12 ``fakeregfile_32x46``  .
+============== =================== ========================= ==========================
 
-7.2 Blocks
-----------
+``make pnr`` runs the units in the order of the table and then prints the
+figures of every unit through ``syn/report.py``. ``make -jN pnr`` runs N
+units at once, ``make pnr-unit-<unit>`` runs one, and ``FLOW_CORES`` sets
+the threads of each run. All runs work in ``build/syn/pnr``, and the flow
+redoes a step only when its inputs changed. A unit is first synthesized and
+its paths from inputs to outputs are listed (section 7.3). It is then
+placed, routed and timed at both corners from its extracted parasitics
+(``syn/pnr_timing.tcl``).
 
-A block routes its signals and its power grid on M5 and below
-(``MAX_ROUTING_LAYER``, ``syn/jl2_block_pdn.tcl``). The M5 stripes of its
-grid are its power pins, so the top can run its M6 stripes across the block,
-connect them to these pins, and route its own signals over the block on M6
-and M7. This is the arrangement of the platform's block grid, with a grid
-added for the M4 power pins of the tiles. Pins are placed on M4 and M5, one
-track apart. Synthesis uses the ABC area script. The core is sized for 40%
-utilization, except where section 7.1 gives another figure.
+``make pnr-report`` prints, for every unit, the step reached, the setup and
+hold slack at WC and BC, the router DRC count, the core area and
+utilization, the standard cells, macros and power, the outputs driven from
+a tile and the paths from inputs to outputs. It fails when a unit is
+missing or unfinished, misses timing or has a router DRC violation, or when
+a report or a line that it reads is missing. ``make pnr`` fails likewise.
 
-Timing is repaired after placement and after the clock tree, but not after
-global route (``SKIP_INCREMENTAL_REPAIR``). That repair reroutes every net
-that it touches at once. In ``jl2_mshr`` it spent over 30 minutes in its
-hold pass, and in ``jl2_victim_buf`` it stopped the flow with GRT-0183
-(heap underflow during 3D maze routing). Hold violations that only the
-global-route parasitics show are therefore left in the block (section 7.4).
+7.2 Flow settings
+-----------------
 
-The tiles are placed by ``syn/tile_place.tcl``, which the flow reads before
-its macro placer (``MACRO_PLACEMENT_TCL``), so the macro placer finds every
-tile placed and has nothing to do. On the 32 tiles of ``jl2_data_ctrl`` the
-macro placer had run for about 100 minutes without a result. Every signal
-pin of a register-file tile is on its left edge, on M4. The script stands
-the tiles in columns, two columns back to back (R0 and MY) with 0.5 um
-between them, so the pins of each column face a channel of standard cells.
-The pairs are spread evenly across the core and centred in its height.
-Tiles are taken in the order of their names, so the tiles of one RAM fill
-one column pair where its tile count allows. A column holds three tiles by
-default (``JL2_TILE_COLUMN``). In ``jl2_data_ctrl`` a column holds four, so
-each bank (two rows of four tiles) fills one pair. In ``jl2_snoop`` a column
-holds four, because in columns of three the 24 tiles left channels of only
-12 um.
+Every unit is routed on M2 to M7, the layers that the platform allows, with
+the platform's power grid. Synthesis uses the ABC area script, and the core
+is sized for 40% utilization unless section 7.1 gives another figure. Pins
+are placed one track apart, because the units with 256-bit data ports would
+otherwise need a die far larger than their cells.
 
-A tile obstructs M1 to M4 over its whole area. With the block routed on M5
-and below, only vertical wires (M5) can cross a tile, so a column of tiles
-is a wall for horizontal wires, which must pass at its ends. The tile
-placement and the core size of each block are chosen with this in mind.
+Timing is repaired after placement, after the clock tree and after global
+route. Hold is repaired to 10 ps past zero (``HOLD_SLACK_MARGIN``), because
+the routed wires differ from the global-route estimate that the last repair
+sees. No setting is made against the GRT-0183 crash (a heap underflow in
+the 3D maze routing of an incremental global route), which the earlier
+layout met in ``jl2_victim_buf`` with routing held to M5. Repair after
+global route ran without it in every unit that has reached it (section
+7.5).
 
-``jl2_tag_array`` had failed global route with 659 overflows on M2 to M5
-with the macro placer's tile placement at 20% utilization. With each tag
-copy (three tiles) in one column of a single pair, it routes with no
-overflow and 5.2% of the routing resources used. The two columns of
-33.6 um tiles need a core 1.5 times as tall as it is wide at 20%.
-``jl2_snoop`` at 40% still had 294 overflows after 20 of the 30 extra
-passes of global route, at the ends of its tile columns, and
-``jl2_data_ctrl`` at 40% had 10,646 after five passes, nearly all of them
-horizontal wires across its four tile pairs. Both were stopped and run
-again at 25% utilization, ``jl2_data_ctrl`` with its pins on the top and
-bottom edges only (``PLACE_PINS_ARGS``), so that the wires to its pins run
-along the channels. Neither the clock, the SDC nor the routing layers were
-changed.
+The tiles are placed by ``syn/tile_place.tcl``, which the flow reads in
+place of its macro placer (``MACRO_PLACEMENT_TCL``). On the 32 tiles of
+``jl2_data_ctrl`` the macro placer had run for about 100 minutes without a
+result. Every signal pin of a tile is on its left edge, on M4. The script
+stands the tiles in columns, two columns back to back (R0 and MY) with
+0.5 um between them, so the pins of each column face a channel of standard
+cells. The pairs are spread evenly across the core and centred in its
+height. Tiles are taken in the order of their names, so the tiles of one RAM
+fill one column pair where its tile count allows. A column holds three tiles
+unless section 7.1 gives another count (``JL2_TILE_COLUMN``).
 
-7.3 Top
--------
+A tile obstructs M1 to M4 over its whole area, so wires on those layers pass
+a column of tiles only at its ends. The larger cores of ``jl2_data_ctrl``,
+``jl2_snoop`` and ``jl2_tag_array`` come from the earlier layout in the
+flow's hierarchical mode, where routing stopped at M5. There ``jl2_data_ctrl``
+at 40% had over 10,000 global-route overflows, ``jl2_snoop`` 294, and the
+six tiles of ``jl2_tag_array`` did not fit its die. The settings were kept
+when the units got M6 and M7.
 
-The flow's slang frontend keeps the parameters of a black-box instance,
-and a block's Liberty cell has none, so the flow cannot read ``jl2_top``
-from the RTL with its units as blocks. ``make pnr`` therefore first writes
-``jl2_top`` as a netlist of its unit instances and the nets between them
-(``syn/top_shell.tcl``, Yosys with the units as black boxes and their
-parameters removed), and the flow reads that netlist as the top.
-
-With two corners set, the flow writes each block's timing models as
-``<block>_WC.lib`` and ``<block>_BC.lib``, but its ``BLOCKS`` mode adds only
-``<block>_typ.lib`` to the libraries, which is never written.
-``syn/config.mk`` therefore replaces the additional libraries of the top by
-the WC models, which synthesis reads to keep the blocks as black boxes, and
-puts each block's WC model into ``WC_LIB_FILES`` and its BC model into
-``BC_LIB_FILES``. The models that the flow writes with both corners loaded
-cannot be used for BC: in the BC model of ``jl2_regs`` the clock to ``irq``
-arc was 226 ps, nearly the 228 ps of the WC model, where the routed block
-times the same path at 112 ps at BC and a model written with BC alone loaded
-gives 109 ps. After the flow's abstract, ``make pnr`` therefore writes each
-block's two models again, each from an OpenROAD session with only its own
-corner loaded (``syn/block_model.tcl``), and ``syn/report.py`` fails a block
-whose models were not written so. Setup between blocks is timed at WC on the WC models and
-hold at BC on the BC models. Each model depends on its block's LEF, which the
-flow's block rule makes, so the top's own flow hardens a block that is
-missing. That rule makes the LEF together with ``<block>_typ.lib`` and runs
-again while the latter is missing, so after each block run the name is
-linked to the WC model. The blocks are placed by the macro placer with a 10 um halo, which
-leaves channels for the nets between them, and the power grid is the
-platform's grid for a top with blocks (M5 and M6 stripes).
-
-The register-file Liberty views have one corner (section 2), so a tile has
-the same delays in the BC model of its block as in the WC model. A block
-output driven from a tile through logic alone therefore has its hold time
-checked at BC with a slow-corner tile delay. Tile outputs should be
-registered in flops before they leave a block (review row T5). The outputs
-that leave a block straight from a tile, found in the RTL and listed by
-``syn/pnr_timing.tcl`` for every hardened block, are given below.
-
-============== ========================== =====================================
-Block          Outputs                    Logic after the tile
-============== ========================== =====================================
-jl2_tag_array  ``core_rd_row[151:0]``,    None (one row of three tiles per
-               ``snp_rd_row[151:0]``      copy)
-jl2_data_ctrl  ``rd_data0[255:0]``,       Row select, bank-pair select and
-               ``rd_data1[255:0]``        write-forward select
-jl2_mshr       ``fill_rd_data[511:0]``    None (one row of six tiles per beat)
-jl2_req_pipe   none                       The replay-queue data is merged into
-                                          the P5 data register
-============== ========================== =====================================
-
-``jl2_req_pipe`` passes tile data of other blocks on in the same cycle:
-``core_rsp_data``, ``core_rsp2_data``, ``vb_data`` and ``snp_data`` are
-selected from ``dc_rd_data0`` and ``dc_rd_data1`` of ``jl2_data_ctrl``, and
-``dc_wr_data`` is ``mshr_fill_rd_data`` of ``jl2_mshr``. These paths run
-through three blocks from a tile in one cycle. The list was read from the
-RTL of commit d7e4256.
-
-7.4 Results
------------
-
-The second attempt hardened every block by ``make pnr-block-<unit>`` with
-``FLOW_CORES=1`` (``jl2_req_pipe`` with 2), on the RTL of commit 5b38002,
-with the settings of sections 7.1 and 7.2. The runs shared three processor
-cores, with two to nine blocks at a time, on a machine shared with other
-work. ``jl2_regs``, whose RTL has not changed since the first attempt, was
-run again and gave the same figures. The top was not run, because it needs
-every block and most blocks had not finished when the attempt ended. No
-figure of the top and no path between blocks has been measured, so the BC
-hold slack of the tile outputs of review row T5 at the top is not known.
-
-The figures of the finished blocks, printed by ``make pnr-report``, are
-listed below.
-
-========================= ============= ============= =============
-Figure                    jl2_regs      jl2_inv_queue jl2_tag_array
-========================= ============= ============= =============
-Setup slack, WC           +556.4 ps     +949.5 ps     +1,548.0 ps
-Hold slack, WC            +84.7 ps      +68.5 ps      +28.0 ps
-Setup slack, BC           +870.9 ps     +1,040.5 ps   +1,665.6 ps
-Hold slack, BC            +45.6 ps      +46.5 ps      -1.8 ps
-Total negative slack      0 ps          0 ps          -9.7 ps (hold,
-                                                      BC)
-Core area                 207.1 um2     1,056.8 um2   8,507.8 um2
-Utilization               49.6%         44.8%         21.7%
-Standard cells            961           3,893         3,420
-Macros                    0             0             6
-Power, WC                 0.072 mW      0.456 mW      12.500 mW
-Power, BC                 0.114 mW      0.718 mW      12.600 mW
-Router DRC violations     0             0             0
-Tile outputs              none          none          ``core_rd_row``,
-                                                      ``snp_rd_row``
-Result                    met           met           missed (hold,
-                                                      BC)
-========================= ============= ============= =============
-
-``jl2_tag_array`` misses hold at BC by 1.8 ps from ``snp_rd_set[0]`` to
-the read address of a snoop tag tile. The input has its minimum delay of
-40 ps, and the tile Liberty has one corner, so the hold check of the tile
-at BC uses its slow-corner value (section 2). The block went through
-repair after global route, which the later runs skip.
-
-The other blocks reached the steps below when the attempt ended. A block
-that was stopped and run again is listed with the reason and the step at
-which its last run stood.
-
-============== =============================== ==================================
-Block          Last step done                  State
-============== =============================== ==================================
-jl2_core_if    Global route                    Stopped in detailed route, 3,761
-                                               violations after the first pass
-jl2_fabric_if  Global route                    Stopped in detailed route, 1,920
-                                               violations after the first pass
-jl2_snoop      Global route, no overflow       Global route at 40% stopped with
-                                               294 overflows after 20 passes.
-                                               Run again at 25% from the
-                                               floorplan, routed after six
-                                               passes, stopped in detailed route
-jl2_victim_buf Global route, no overflow       Hold repair after global route
-                                               stopped with GRT-0183. Run again
-                                               from global route without that
-                                               repair, stopped in detailed route
-jl2_mshr       Clock tree                      Global route without overflow,
-                                               then over 30 minutes in hold
-                                               repair. Run again from global
-                                               route without that repair,
-                                               stopped in it
-jl2_req_pipe   Clock tree                      Global route without overflow,
-                                               stopped in setup repair after it
-jl2_data_ctrl  Pin placement                   Global route at 40% stopped with
-                                               10,646 overflows after five
-                                               passes. Run again at 25%,
-                                               stopped in global placement
-jl2_top        .                               Not started, needs every block
-============== =============================== ==================================
-
-Near the end of the attempt the blocks that could not finish were stopped,
-so that the three nearest to the end of detailed route had the processor
-cores to themselves, and of those only ``jl2_inv_queue`` finished. The 25%
-setting of ``jl2_snoop`` is therefore shown to work through global route
-only, and the settings of ``jl2_data_ctrl`` have not been tried beyond
-placement.
-
-Timing misses seen before detailed route are listed below. None has been
-fixed in this attempt. Setup slack is given at WC and hold slack as the
-worst of both corners.
-
-============== ====================== ==========================================
-Block          Slack                  Where
-============== ====================== ==========================================
-jl2_req_pipe   -241.3 ps after the    Paths that enter and leave the block in
-               clock tree, -277.8 ps  one cycle (``core_rsp_reserve``), which
-               after setup repair     carry both port budgets (833 ps each).
-                                      They need a change of the RTL.
-jl2_mshr       -98.0 ps after global  Write addresses of the far tile pair of
-               route (+23.3 ps after  the fill buffer. A tile placement that
-               the clock tree)        keeps both pairs near the address logic
-                                      was not tried.
-jl2_victim_buf Hold -31.5 ps after    Tile write data, left by the run without
-               global route           repair after global route
-jl2_snoop      Hold -14.2 ps after    Left by the run without repair after
-               global route           global route
-============== ====================== ==========================================
-
-7.5 Run time and memory
+7.3 Paths between units
 -----------------------
 
-``make pnr`` records the wall-clock time and peak memory of each block run
-(``/usr/bin/time``), and ``syn/report.py`` adds the CPU time and peak memory
-that the flow logs for every step. The wall-clock times measured here are
-no guide to another machine, because the runs got a small share of the
-processors (often a third of a core each). The expected time on a machine
-with two free cores is derived from the CPU time of each step instead. A
-step that kept more than one core busy here is counted at half its CPU
-time, and every other step at its full CPU time. Nearly every step used
-less than one core here, so the estimate is close to the total CPU time.
+Paths between units are timed in two ways. ``make synth`` times the whole
+``jl2_top`` of the layout and default builds at WC, flattened, so every path
+that crosses units is timed whole against 2,778 ps before placement
+(section 5). In ``make pnr`` each unit is timed against the port budgets of
+section 3. They leave 1,945 ps from an input to a flop and from a flop to an
+output, which is correct where the other side of the port starts or ends at
+a flop.
 
-The measured and expected figures are listed below. The CPU time covers the
-steps that ended in the last run of each block. Steps of stopped runs that
-were run again are not included, and neither is a step that was still
-running, so the expected times of unfinished blocks are lower bounds.
+A path from a unit input to a unit output without a flop breaks that rule,
+because it needs both budgets and is left 1,112 ps. Such paths are found on
+the synthesized netlist of every unit by ``syn/comb_paths.tcl`` (OpenSTA,
+fan-out of every input traced to the outputs) and written to
+``jl2_comb_paths.rpt`` beside the flow's reports. The paths of the layout
+build are listed below, one row per output bus, with every input bus that
+reaches it. The delay is the longest logic delay at WC from the input port,
+and the slack is that of the path against both budgets. They were measured
+by the synthesis step of ``make pnr-unit-<unit>``, on the RTL of commit
+5a065fd and, for ``jl2_req_pipe`` and ``jl2_core_if``, on that of commit
+ee65a8f, which cuts the paths that missed.
 
-============== =========== =========== ============= ====================
-Block          Wall clock  CPU, steps  Largest step  Two cores, expected
-                           ended       memory
-============== =========== =========== ============= ====================
-jl2_regs       12.0 min    8.0 min     0.9 GB        8 min
-jl2_inv_queue  79.0 min    40.5 min    3.2 GB        40 min
-jl2_tag_array  102.9 min   42.8 min    2.9 GB        43 min
-jl2_core_if    127 min     17.3 min    0.6 GB        over 17 min
-jl2_fabric_if  79 min      15.1 min    0.6 GB        over 15 min
-jl2_victim_buf 50 min      19.3 min    0.7 GB        over 19 min
-jl2_snoop      76 min      25.8 min    0.8 GB        over 26 min
-jl2_mshr       34 min      13.4 min    0.6 GB        over 13 min
-jl2_req_pipe   148 min     49.1 min    0.9 GB        over 49 min
-jl2_data_ctrl  42 min      6.0 min     0.6 GB        over 6 min
-============== =========== =========== ============= ====================
+============== ======================== ============================================ ========== =========
+Unit           Output                   Inputs                                       Delay      Slack
+============== ======================== ============================================ ========== =========
+jl2_mshr       ``ack_line``             ``alloc_idx``, ``tgt_park_idx``,             739.4 ps   +372.6 ps
+                                        ``tgt_park_valid``, ``tgt_park_join``,
+                                        ``alloc_valid``, ``tgt_done_idx``,
+                                        ``tgt_done_valid``, ``inst_done_idx``,
+                                        ``inst_done_valid``
+jl2_mshr       ``ack_queued``           ``alloc_idx``, ``tgt_park_idx``,             676.1 ps   +435.9 ps
+                                        ``tgt_park_join``, ``alloc_valid``,
+                                        ``tgt_park_valid``, ``tgt_done_valid``,
+                                        ``tgt_done_idx``, ``inst_done_idx``,
+                                        ``inst_done_valid``, ``iq_line_flat``,
+                                        ``iq_valid_vec``
+jl2_mshr       ``ack_txn``              ``alloc_idx``, ``tgt_park_idx``,             679.5 ps   +432.5 ps
+                                        ``tgt_park_valid``, ``tgt_park_join``,
+                                        ``alloc_valid``, ``tgt_done_idx``,
+                                        ``tgt_done_valid``, ``inst_done_idx``,
+                                        ``inst_done_valid``
+jl2_mshr       ``ack_valid``            ``alloc_idx``, ``alloc_valid``,              570.5 ps   +541.5 ps
+                                        ``tgt_park_valid``, ``tgt_park_idx``,
+                                        ``tgt_park_join``, ``tgt_done_idx``,
+                                        ``tgt_done_valid``, ``inst_done_idx``,
+                                        ``inst_done_valid``
+jl2_mshr       ``lk_drain``             ``lk_line``                                  470.8 ps   +641.2 ps
+jl2_mshr       ``lk_hit``               ``lk_line``                                  519.1 ps   +592.9 ps
+jl2_mshr       ``lk_idx``               ``lk_line``                                  496.9 ps   +615.1 ps
+jl2_mshr       ``req_line``             ``alloc_valid``, ``alloc_line``              387.6 ps   +724.4 ps
+jl2_mshr       ``req_op``               ``alloc_valid``, ``alloc_kind``              373.1 ps   +738.9 ps
+jl2_mshr       ``req_queued``           ``alloc_valid``, ``iq_line_flat``,           386.1 ps   +725.9 ps
+                                        ``iq_valid_vec``
+jl2_mshr       ``req_retain``           ``alloc_valid``, ``alloc_kind``              370.4 ps   +741.6 ps
+jl2_mshr       ``req_txn``              ``alloc_valid``, ``alloc_idx``               386.1 ps   +725.9 ps
+jl2_mshr       ``req_valid``            ``alloc_valid``                              380.0 ps   +732.0 ps
+jl2_mshr       ``rsv_ways``             ``rsv_set``                                  550.8 ps   +561.2 ps
+jl2_snoop      ``iq_push_valid``        ``tag_snp_rd_row``, ``iq_line_flat``,        404.0 ps   +708.0 ps
+                                        ``iq_valid_vec``, ``tag_wr_row``,
+                                        ``tag_wr_set``, ``tag_wr_en``, ``iq_full``
+jl2_snoop      ``tag_snp_rd_en``        ``snp_in_valid``                             257.4 ps   +854.6 ps
+jl2_snoop      ``tag_snp_rd_set``       ``snp_in_valid``, ``snp_in_line``            276.1 ps   +835.9 ps
+jl2_snoop      ``vb_snp_idx``           ``vb_line_flat``, ``vb_valid_vec``,          409.0 ps   +703.0 ps
+                                        ``vb_state_flat``
+jl2_snoop      ``vb_snp_valid``         ``vb_line_flat``, ``vb_state_flat``,         455.1 ps   +656.9 ps
+                                        ``vb_valid_vec``, ``iq_line_flat``,
+                                        ``tag_snp_rd_row``, ``iq_valid_vec``,
+                                        ``vb_data_vld_vec``
+jl2_fabric_if  ``mshr_ack_blocked``     ``mshr_ack_queued``, ``mshr_ack_valid``      66.3 ps    +1,045.7
+                                                                                                ps
+jl2_fabric_if  ``mshr_ack_sent``        ``mshr_ack_valid``, ``mshr_ack_queued``,     113.0 ps   +999.0 ps
+                                        ``snp_rsp_valid``
+jl2_fabric_if  ``mshr_req_blocked``     ``mshr_req_queued``, ``mshr_req_valid``      68.4 ps    +1,043.6
+                                                                                                ps
+jl2_fabric_if  ``mshr_req_sent``        ``vb_req_line``, ``iq_line_flat``,           440.4 ps   +671.6 ps
+                                        ``iq_valid_vec``, ``mshr_req_valid``,
+                                        ``mshr_req_queued``, ``vb_req_valid``
+jl2_fabric_if  ``snp_dat_sent``         ``vb_dat_line``, ``iq_line_flat``,           461.3 ps   +650.7 ps
+                                        ``iq_valid_vec``, ``snp_dat_valid``,
+                                        ``vb_dat_valid``
+jl2_fabric_if  ``snp_rsp_sent``         ``mshr_ack_valid``, ``mshr_ack_queued``,     238.2 ps   +873.8 ps
+                                        ``snp_rsp_valid``
+jl2_fabric_if  ``vb_dat_sent``          ``vb_dat_line``, ``iq_line_flat``,           493.2 ps   +618.8 ps
+                                        ``iq_valid_vec``, ``snp_dat_valid``,
+                                        ``vb_dat_valid``
+jl2_fabric_if  ``vb_req_blocked``       ``vb_req_line``, ``iq_line_flat``,           332.1 ps   +779.9 ps
+                                        ``iq_valid_vec``, ``vb_req_valid``
+jl2_fabric_if  ``vb_req_sent``          ``vb_req_line``, ``iq_line_flat``,           425.9 ps   +686.1 ps
+                                        ``iq_valid_vec``, ``mshr_req_valid``,
+                                        ``vb_req_valid``, ``mshr_req_queued``
+jl2_inv_queue  ``iq_apply_urgent``      ``fence_wait``, ``msg_wait``                 115.4 ps   +996.6 ps
+jl2_regs       ``s_apb_prdata``         ``s_apb_paddr``, ``rst_n``,                  367.5 ps   +744.5 ps
+                                        ``s_apb_penable``, ``s_apb_psel``,
+                                        ``victim_busy``, ``mshr_busy``,
+                                        ``snoop_busy``, ``outstanding``,
+                                        ``iq_count``, ``s_apb_pwrite``,
+                                        ``cfg_node_id``, ``init_done``
+jl2_regs       ``s_apb_pready``         ``rst_n``                                    41.8 ps    +1,070.2
+                                                                                                ps
+jl2_regs       ``s_apb_pslverr``        ``s_apb_paddr``, ``rst_n``,                  294.0 ps   +818.0 ps
+                                        ``s_apb_penable``, ``s_apb_psel``
+jl2_req_pipe   ``core_rsp2_data``       ``dc_rd_data0``, ``dc_rd_data1``             217.0 ps   +895.0 ps
+jl2_req_pipe   ``core_rsp_data``        ``dc_rd_data0``, ``dc_rd_data1``             248.2 ps   +863.8 ps
+jl2_req_pipe   ``dc_wr_data``           ``mshr_fill_rd_data``                        41.5 ps    +1,070.5
+                                                                                                ps
+jl2_req_pipe   ``iq_apply_grant``       ``mshr_inst_prim_op``, ``core_rsp_free``,    1,133.2 ps +411.8 ps
+                                        ``mshr_drain_vec``, ``mshr_free_vec``,
+                                        ``dc_wb_hold``, ``mshr_inst_prim_size64``,
+                                        ``vb_free_vec``, ``mshr_inst_prim_valid``,
+                                        ``mshr_inst_valid``, ``mshr_inst_kind``,
+                                        ``core_creq_next_op``, ``snp_op_valid``,
+                                        ``core_creq_op``, ``core_creq_next_size``,
+                                        ``mshr_inst_aged``, ``core_creq_size``,
+                                        ``core_creq_next_valid``,
+                                        ``core_creq_valid``, ``iq_apply_valid``,
+                                        ``iq_apply_urgent``
+jl2_req_pipe   ``iq_drop_line``         ``iq_line_flat``, ``iq_valid_vec``           538.1 ps   +573.9 ps
+jl2_req_pipe   ``iq_drop_valid``        ``iq_line_flat``, ``iq_valid_vec``           488.4 ps   +623.6 ps
+jl2_req_pipe   ``mshr_inst_grant``      ``dc_wb_hold``, ``mshr_inst_prim_op``,       386.7 ps   +725.3 ps
+                                        ``core_rsp_free``,
+                                        ``mshr_inst_prim_size64``,
+                                        ``mshr_inst_prim_valid``,
+                                        ``mshr_inst_kind``, ``snp_op_valid``,
+                                        ``mshr_inst_valid``, ``mshr_inst_aged``
+jl2_req_pipe   ``mshr_tgt_park_valid``  ``mshr_retire_idx``, ``mshr_retire_valid``   301.6 ps   +810.4 ps
+jl2_req_pipe   ``snp_data``             ``dc_rd_data0``, ``dc_rd_data1``             162.0 ps   +950.0 ps
+jl2_req_pipe   ``snp_op_grant``         ``dc_wb_hold``, ``mshr_inst_prim_op``,       451.4 ps   +660.6 ps
+                                        ``core_rsp_free``,
+                                        ``mshr_inst_prim_size64``,
+                                        ``mshr_inst_prim_valid``,
+                                        ``mshr_inst_kind``, ``mshr_inst_valid``,
+                                        ``snp_op_valid``, ``mshr_inst_aged``
+jl2_req_pipe   ``vb_alloc_valid``       ``iq_line_flat``, ``iq_valid_vec``           476.3 ps   +635.7 ps
+jl2_req_pipe   ``vb_data``              ``dc_rd_data0``, ``dc_rd_data1``             207.8 ps   +904.2 ps
+jl2_core_if    ``creq_addr``            ``s_core_req_addr``                          145.0 ps   +967.0 ps
+jl2_core_if    ``creq_amo``             ``s_core_req_amo``                           88.4 ps    +1,023.6
+                                                                                                ps
+jl2_core_if    ``creq_id``              ``s_core_req_id``                            57.8 ps    +1,054.2
+                                                                                                ps
+jl2_core_if    ``creq_next_addr``       ``s_core_req_addr``                          259.4 ps   +852.6 ps
+jl2_core_if    ``creq_next_amo``        ``s_core_req_amo``                           149.2 ps   +962.8 ps
+jl2_core_if    ``creq_next_id``         ``s_core_req_id``                            144.8 ps   +967.2 ps
+jl2_core_if    ``creq_next_op``         ``s_core_req_op``                            163.8 ps   +948.2 ps
+jl2_core_if    ``creq_next_size``       ``s_core_req_size``                          163.0 ps   +949.0 ps
+jl2_core_if    ``creq_next_valid``      ``s_core_req_wstrb``, ``s_core_req_size``,   457.1 ps   +654.9 ps
+                                        ``s_core_req_addr``, ``s_core_req_op``,
+                                        ``s_core_req_amo``, ``rst_n``,
+                                        ``s_core_req_valid``
+jl2_core_if    ``creq_next_wdata``      ``s_core_req_wdata``                         144.8 ps   +967.2 ps
+jl2_core_if    ``creq_next_wstrb``      ``s_core_req_op``, ``s_core_req_addr``,      399.7 ps   +712.3 ps
+                                        ``s_core_req_size``, ``s_core_req_wstrb``
+jl2_core_if    ``creq_op``              ``s_core_req_op``                            129.9 ps   +982.1 ps
+jl2_core_if    ``creq_size``            ``s_core_req_size``                          93.0 ps    +1,019.0
+                                                                                                ps
+jl2_core_if    ``creq_valid``           ``s_core_req_wstrb``, ``s_core_req_size``,   387.7 ps   +724.3 ps
+                                        ``rst_n``, ``s_core_req_addr``,
+                                        ``s_core_req_op``, ``s_core_req_valid``,
+                                        ``s_core_req_amo``
+jl2_core_if    ``creq_wdata``           ``s_core_req_wdata``                         88.0 ps    +1,024.0
+                                                                                                ps
+jl2_core_if    ``creq_wstrb``           ``s_core_req_op``, ``s_core_req_addr``,      379.9 ps   +732.1 ps
+                                        ``s_core_req_size``, ``s_core_req_wstrb``
+jl2_core_if    ``s_core_req_ready``     ``rst_n``                                    85.7 ps    +1,026.3
+                                                                                                ps
+jl2_core_if    ``s_core_rsp_valid``     ``rst_n``                                    132.9 ps   +979.1 ps
+============== ======================== ============================================ ========== =========
 
-The wall-clock time is that of the last run of each block, from its start
-to its end or to the moment it was stopped. The largest steps were the
-detailed routes (2.9 GB in ``jl2_tag_array``, 3.2 GB in ``jl2_inv_queue``).
-The memory of all block runs together, sampled every 30 seconds, peaked at
-9.9 GB.
+``jl2_data_ctrl``, ``jl2_victim_buf`` and ``jl2_tag_array`` have no such
+path. Before the cut of commit ee65a8f, ``jl2_req_pipe`` decided the grant
+of a core request and the reservation of its response slots back into
+``jl2_core_if`` (``core_creq_grant``, ``core_rsp_reserve``) in the cycle
+that its inputs from ``jl2_mshr``, ``jl2_victim_buf``, ``jl2_data_ctrl`` and
+``jl2_core_if`` arrived. Those 20 pairs of buses missed both budgets by up to
+148.4 ps, and the commit registers both outputs. Every other path fits the
+1,112 ps that the two budgets leave, and its whole path through the
+neighbouring units is timed by ``make synth``.
+
+The one path that is not cut is the grant of the invalidation queue
+(``iq_apply_grant``), which ``jl2_req_pipe`` decides from the same inputs.
+After the cut it needs 1,133.2 ps, 21.2 ps more than the two budgets leave.
+``jl2_inv_queue`` takes the grant through a few gates into its flops, so
+the SDC gives this port its own budget: 400 ps for ``jl2_inv_queue`` and
+the wire (its maximum input delay is 2,378 ps), and the rest of the cycle
+for ``jl2_req_pipe`` (a maximum output delay of 400 ps). The slack given
+above is against that budget. On its synthesized netlist ``jl2_inv_queue``
+meets its 400 ps with 235 ps to spare.
+
+7.4 Register-file outputs
+-------------------------
+
+The register-file Liberty views have one corner (section 2), so an output
+that a tile drives through logic alone is hold-checked at BC with the slow
+tile delay. Such outputs are not registered. A flop on the read data of
+``jl2_data_ctrl`` would add a cycle to the load hit, which is at its
+5-cycle limit. Instead every such output is hold-checked with 120 ps of
+extra margin, which covers the tile's corner spread (section 3). The SDC
+finds the outputs itself, and ``syn/comb_paths.tcl`` and
+``syn/pnr_timing.tcl`` list them for every unit. They are listed below, as
+found on the synthesized units.
+
+============== ============================================== ==========================
+Unit           Outputs                                        Logic after the tile
+============== ============================================== ==========================
+jl2_data_ctrl  ``rd_data0[255:0]``, ``rd_data1[255:0]``       Row, bank-pair and
+                                                              write-forward selects
+jl2_mshr       ``fill_rd_data[511:0]``                        None
+jl2_tag_array  ``core_rd_row[151:0]``, ``snp_rd_row[151:0]``  None
+============== ============================================== ==========================
+
+``jl2_req_pipe`` passes tile data of other units on in the same cycle
+(``dc_rd_data0`` and ``dc_rd_data1`` to ``core_rsp_data``,
+``core_rsp2_data``, ``vb_data`` and ``snp_data``, ``mshr_fill_rd_data`` to
+``dc_wr_data``). Those inputs keep the 40 ps minimum delay of a flop, which
+is earlier than any tile output, so their hold checks are conservative. In
+``make synth`` the outputs of ``jl2_top`` that a tile reaches through logic
+get the same margin.
+
+The margin was met after global route in both units that reached it (section
+7.5). The routed figures, and those of ``jl2_tag_array``, are not yet
+measured.
+
+7.5 Results
+-----------
+
+The units were started by ``make pnr-unit-<unit>`` on a copy of branch
+``pnr``, in the order of section 7.1, two at a time with two threads each,
+on a machine shared with other work. The eight units whose RTL is unchanged
+run on the RTL of commit 5a065fd. ``jl2_req_pipe`` and ``jl2_core_if`` are
+queued to run on the RTL of commit ee65a8f, which holds their cut. No unit
+had finished routing when this section was written, so ``make pnr-report``
+fails and has no routed figures yet. The state of every unit is listed
+below. Where a unit has passed global route, the table gives the flow's own
+figures after that step, with the timing repair after global route done
+and global-route parasitics: the worst setup and hold slack over both
+corners, the core area and utilization, and the standard cells.
+
+============== ==================================== ========== ========= ==================== ========
+Unit           State                                Setup      Hold      Core area            Cells
+============== ==================================== ========== ========= ==================== ========
+jl2_data_ctrl  in detailed route, pass 1            +666.3 ps  +10.3 ps  50,136.1 um2, 26.5%  43,455
+jl2_mshr       in detailed route, pass 1 at 60%     +43.7 ps   +10.3 ps  9,510.9 um2, 42.8%   24,137
+               (4,081 violations)
+jl2_snoop      waiting in the queue                 .          .         .                    .
+jl2_victim_buf waiting in the queue                 .          .         .                    .
+jl2_fabric_if  waiting in the queue                 .          .         .                    .
+jl2_inv_queue  waiting in the queue                 .          .         .                    .
+jl2_regs       waiting in the queue                 .          .         .                    .
+jl2_tag_array  waiting in the queue                 .          .         .                    .
+jl2_req_pipe   waiting in the queue                 .          .         .                    .
+jl2_core_if    waiting in the queue                 .          .         .                    .
+============== ==================================== ========== ========= ==================== ========
+
+Both units that reached global route routed it without overflow, and the
+repair after it ended with no setup or hold violation. In ``jl2_data_ctrl``
+it added one hold buffer, on ``rd_data0[130]``, which carries the 120 ps
+tile margin of section 7.4. In ``jl2_mshr`` it fixed 23 setup endpoints
+(-12.4 ps before it) and 151 hold endpoints with 135 buffers. The earlier
+layout in the flow's hierarchical mode had left ``jl2_mshr`` 98.0 ps short
+of setup after global route.
+
+7.6 Run time and memory
+-----------------------
+
+``make pnr-unit-<unit>`` records the wall-clock time and peak memory of each
+flow run (``/usr/bin/time``), and ``syn/report.py`` adds the CPU time and
+peak memory that the flow logs for every step. Pin access, which the flow
+runs before global route and again in detailed route, was the longest
+single step so far: 983 s in ``jl2_mshr`` and 1,434 s in ``jl2_data_ctrl``
+in global route. The first pass of detailed route of ``jl2_mshr`` ran for
+over an hour. The runs got about 0.6 to 0.7 of a core per thread on the
+shared machine. Detailed route of ``jl2_mshr`` held 6.2 GB, and the memory
+of all layout runs together, sampled every minute, peaked at
+10.0 GB. A third unit is started only while the running ones
+hold less than 10 GB.
 
 8 MSHR file area
 ================
 
 ``make synth-unit-mshr`` synthesizes ``jl2_mshr`` alone with the layout
 parameters (CAPACITY=32768, WAYS=4, MSHRS=16) from ``syn/config.mk`` and the
-ABC area script, and prints its cells, flops, area and macros. The 68,423
-cells given for 16 MSHRs in section 7.1 were measured while the RAM wrapper
+ABC area script, and prints its cells, flops, area and macros. An earlier
+count of 68,423 cells for 16 MSHRs was measured while the RAM wrapper
 kept arrays of up to 4096 bits in flops, so the fill buffer was then two
 arrays of 4096 flops. It is now 12 ``fakeregfile_32x46`` tiles.
 
@@ -703,40 +783,6 @@ macros, with a worst setup slack of +606.8 ps at WC and no negative slack.
 The worst endpoints are still the APB read from ``s_apb_paddr`` to
 ``s_apb_prdata`` (depth 11). The default build was not synthesized on
 that RTL.
-=======
-``make pnr`` records the wall-clock time and peak memory of each block run
-(``/usr/bin/time``), and ``syn/report.py`` adds the CPU time and peak memory
-that the flow logs for every step. The wall-clock times measured here are
-no guide to another machine, because the runs got a small share of the
-processors. The expected time on a machine with two free cores is derived
-from the CPU time of each step instead. A step that kept more than one core
-busy here is counted at half its CPU time, and every other step at its full
-CPU time. Most steps were starved here and used less than one core, so the
-estimate is close to the total CPU time and is an upper bound.
-
-The measured and expected figures are listed below.
-
-============== ========== ========== ================ ====================
-Block          Wall clock CPU, steps Largest step     Two cores, expected
-                          ended      memory
-============== ========== ========== ================ ====================
-jl2_regs       66.4 min   9.9 min    1.4 GB           10 min
-jl2_fabric_if  106 min    16.6 min   0.6 GB           over 17 min
-jl2_inv_queue  106 min    8.8 min    0.4 GB           over 9 min
-jl2_tag_array  106 min    11.2 min   0.4 GB           over 11 min
-jl2_data_ctrl  105 min    4.3 min    0.6 GB           over 4 min
-============== ========== ========== ================ ====================
-
-The wall-clock time of a stopped block runs to the moment it was stopped,
-and its CPU time and memory cover only the steps that ended. The peak memory
-of the whole ``jl2_regs`` run was 1.4 GB (``/usr/bin/time``). The expected times of
-the stopped blocks are lower bounds.
-
-Before the blocks were finished, the top flow was checked on a test top
-holding ``jl2_regs`` alone, through synthesis and floorplan. The block
-instance was mapped to the block's Liberty cell, each corner read its own
-model, and the port delays of the top were given from the clock pin of the
-block.
 
 10 Line buffer area
 ===================

@@ -81,18 +81,22 @@ brought up to date at each release.
 | `make formal-book` | k-induction and PDR proof of the MSHR book invariant of `jl2_req_book` | outside CI |
 | `make coverage` | Line, branch and functional coverage over the `make test` lists | outside CI |
 | `make synth` | OpenROAD flow synthesis and OpenSTA timing at the slow corner, default and layout builds (`make synth-paths` groups the worst paths by unit, `make synth-unit-<unit>` synthesizes one unit of the layout build alone) | outside CI |
-| `make pnr` | Hierarchical placement and routing of the 32 KiB, 4-way build: every unit hardened as a block, then `jl2_top` with the blocks as macros (see below); `make pnr-report` prints the figures of the top and every block | outside CI |
+| `make pnr` | Placement and routing of the 32 KiB, 4-way build unit by unit: each of the ten units instanced by `jl2_top` laid out as a design of its own (see below); `make pnr-report` prints the figures of every unit | outside CI |
 | `make gls` | Reset and read tests of the synthesized layout netlist from unknown state in Icarus | outside CI |
 
 `make pnr` lays out the 32 KiB, 4-way build (CAPACITY=32768, WAYS=4, every
-other parameter at its default) with the register-file macros, from the same
-flow configuration (`syn/config.mk`) and SDC (`syn/jl2_top.sdc`) as
-`make synth`. It uses the flow's hierarchical mode: each of the ten units
-instanced by `jl2_top` is hardened as a block with its RAM macros inside it
-(`syn/jl2_<unit>/config.mk`), written as an abstract with one timing model
-per corner, and `jl2_top` is then placed and routed with the blocks as
-macros, so paths between blocks are timed whole. `doc/implementation.rst`
-section 7 describes the flow.
+other parameter at its default) unit by unit. At about 123,000 cells the
+build is more than a 24 GB machine lays out flat, and the requirements allow
+a design past 40,000 cells to be laid out unit by unit from one
+configuration and SDC. Each of the ten units instanced by `jl2_top` is
+therefore placed and routed as a design of its own in the stock flow, at the
+parameters that `jl2_top` passes it, with its register-file macros, every
+routing layer of the platform and its own core size (`syn/jl2_<unit>/config.mk`,
+which includes `syn/config.mk`). Every unit reads the one SDC
+(`syn/jl2_top.sdc`), whose port budgets give each side of a unit boundary
+its share of the cycle. Paths between units are timed whole by `make synth`
+of the full top. `doc/implementation.rst` section 7 describes the flow and
+lists the paths that run from a unit input to a unit output without a flop.
 
 ## Measured results
 
@@ -146,23 +150,26 @@ against 2,778 ps, before placement.
 The worst path of both builds is the combinational APB read from
 `s_apb_paddr` to `s_apb_prdata`.
 
-The blocks of `make pnr` reached the steps below, on the RTL of 5b38002
-(`make pnr-report` for the finished blocks, the flow logs for the others).
-Three of the ten blocks are finished, so the top was not assembled.
+`make pnr` was started unit by unit (`make pnr-unit-<unit>`, two units at a
+time), the eight unchanged units on the RTL of 5a065fd and `jl2_req_pipe`
+and `jl2_core_if` queued for the RTL of ee65a8f, which cuts their paths
+from inputs to outputs. No unit had finished routing when this table was
+written, so `make pnr-report` fails and there are no routed figures yet.
+The slack and area are the flow's own figures after global route, with
+timing repaired after it, over both corners.
 
-| Block | Step reached | Setup slack WC / BC | Hold slack WC / BC | Core area, utilization | Cells, macros | Power WC | DRC |
-|---|---|---|---|---|---|---|---|
-| `jl2_regs` | GDS and models | +556.4 / +870.9 ps | +84.7 / +45.6 ps | 207.1 um2, 49.6% | 961, 0 | 0.072 mW | 0 |
-| `jl2_inv_queue` | GDS and models | +949.5 / +1,040.5 ps | +68.5 / +46.5 ps | 1,056.8 um2, 44.8% | 3,893, 0 | 0.456 mW | 0 |
-| `jl2_tag_array` | GDS and models, hold missed at BC | +1,548.0 / +1,665.6 ps | +28.0 / -1.8 ps (TNS -9.7 ps) | 8,507.8 um2, 21.7% | 3,420, 6 | 12.5 mW | 0 |
-| `jl2_core_if` | stopped in detailed route (3,761 violations after the first pass) | +624.8 ps after global route | | | | | |
-| `jl2_fabric_if` | stopped in detailed route (1,920 violations after the first pass) | +342.6 ps after global route | | | | | |
-| `jl2_snoop` | stopped in detailed route | +155.6 ps after global route | -14.2 ps after global route | | | | |
-| `jl2_victim_buf` | stopped in detailed route | +741.3 ps after global route | -31.5 ps after global route | | | | |
-| `jl2_mshr` | stopped in global route | -98.0 ps after global route | | | | | |
-| `jl2_req_pipe` | stopped in repair after global route | -277.8 ps | | | | | |
-| `jl2_data_ctrl` | stopped in global placement | | | | | | |
-| `jl2_top` | not run | | | | | | |
+| Unit | State | Setup slack after global route | Hold slack after global route | Core area, utilization | Standard cells |
+|---|---|---|---|---|---|
+| `jl2_data_ctrl` | in detailed route, pass 1 | +666.3 ps | +10.3 ps | 50,136.1 um2, 26.5% | 43,455 |
+| `jl2_mshr` | in detailed route, pass 1 at 60% (4,081 violations) | +43.7 ps | +10.3 ps | 9,510.9 um2, 42.8% | 24,137 |
+| `jl2_snoop` | waiting in the queue | | | | |
+| `jl2_victim_buf` | waiting in the queue | | | | |
+| `jl2_fabric_if` | waiting in the queue | | | | |
+| `jl2_inv_queue` | waiting in the queue | | | | |
+| `jl2_regs` | waiting in the queue | | | | |
+| `jl2_tag_array` | waiting in the queue | | | | |
+| `jl2_req_pipe` | waiting in the queue | | | | |
+| `jl2_core_if` | waiting in the queue | | | | |
 
 Other runs, each with its target:
 
@@ -183,35 +190,13 @@ Other runs, each with its target:
 
 ## Known issues
 
-- `make pnr` misses its goal after its second attempt: three of ten blocks
-  are hardened (`jl2_regs`, `jl2_inv_queue`, `jl2_tag_array`), the top was
-  never assembled, and no path between blocks has been timed. Best figures
-  are in the table above. The misses are:
-  - `jl2_tag_array` misses hold at BC by 1.8 ps (TNS -9.7 ps), from
-    `snp_rd_set[0]` to a tile read address, with the tile's one-corner
-    hold value.
-  - `jl2_req_pipe` misses setup by 277.8 ps on paths that enter and
-    leave the block in one cycle (`core_rsp_reserve`), which carry both
-    833 ps port budgets. Registering them is an RTL change.
-  - `jl2_mshr` misses setup by 98.0 ps after global route at far tile
-    write addresses, with the two fill-buffer beats placed on opposite
-    sides of the block by the tile placement script.
-  - `jl2_core_if`, `jl2_fabric_if`, `jl2_snoop` and `jl2_victim_buf` were
-    stopped in detailed route, `jl2_data_ctrl` in global placement at 25%
-    utilization, a setting that has not reached routing.
-  - Timing repair after global route is off in every block, because it
-    ran over 30 minutes in `jl2_mshr` and crashed in `jl2_victim_buf`
-    (GRT-0183), so `jl2_snoop` and `jl2_victim_buf` left global route with
-    hold misses of 14.2 and 31.5 ps.
-  - In the flow's block mode the input and output paths of a block may
-    each take 70% of the cycle, so paths between blocks can miss at the
-    top even where every block meets.
-- Review row T5 is open. The register-file Liberty has one corner, and
-  `jl2_tag_array` (`core_rd_row`, `snp_rd_row`), `jl2_data_ctrl`
-  (`rd_data0`, `rd_data1`) and `jl2_mshr` (`fill_rd_data`) drive block
-  outputs from tiles without a flop, so their BC hold checks between blocks
-  use slow-corner tile delays. Registering the data bank output would add a
-  cycle to the load hit, which is at its 5-cycle limit.
+- `make pnr` has not finished. Detailed route of `jl2_data_ctrl` and
+  `jl2_mshr` was still running, and the other eight units waited in the
+  queue, so no unit has routed figures, review row T5 has no routed hold
+  figure, and the 1.8 ps BC hold miss of `jl2_tag_array` in the earlier
+  layout is not yet shown fixed. The first pass of detailed route took over
+  an hour per unit on two threads of a shared machine, and pin access alone
+  16 to 24 minutes in global route.
 - SymbiYosys proves one of the four properties (no message for a queued
   line, k-induction depth 6). Single ownership, dirty data once and the
   MSHR retire bound are undecided after this attempt with strengthened
