@@ -581,24 +581,27 @@ measured.
 -----------
 
 The units were started by ``make pnr-unit-<unit>`` on a copy of branch
-``pnr``, in the order of section 7.1, two at a time with two threads each,
-on a machine shared with other work. The eight units whose RTL is unchanged
-run on the RTL of commit 5a065fd. ``jl2_req_pipe`` and ``jl2_core_if`` are
-queued to run on the RTL of commit ee65a8f, which holds their cut. No unit
-had finished routing when this section was written, so ``make pnr-report``
-fails and has no routed figures yet. The state of every unit is listed
-below. Where a unit has passed global route, the table gives the flow's own
-figures after that step, with the timing repair after global route done
-and global-route parasitics: the worst setup and hold slack over both
-corners, the core area and utilization, and the standard cells.
+``pnr``, in the order of section 7.1, two at a time with at most four
+threads in all, on a machine shared with other work. The eight units whose
+RTL is unchanged run on the RTL of commit 5a065fd. ``jl2_req_pipe`` and
+``jl2_core_if`` are queued to run on the RTL of commit ee65a8f, which holds
+their cut, or on main's if main has changed them by then. No unit had
+finished routing when this section was written, so ``make pnr-report`` fails
+and has no routed figures yet. The state of every unit is listed below.
+Where a unit has passed global route, the table gives the flow's own figures
+after that step, with the timing repair after global route done and
+global-route parasitics: the worst setup and hold slack over both corners,
+the core area and utilization, and the standard cells.
 
 ============== ==================================== ========== ========= ==================== ========
 Unit           State                                Setup      Hold      Core area            Cells
 ============== ==================================== ========== ========= ==================== ========
-jl2_data_ctrl  in detailed route, pass 1            +666.3 ps  +10.3 ps  50,136.1 um2, 26.5%  43,455
-jl2_mshr       in detailed route, pass 1 at 60%     +43.7 ps   +10.3 ps  9,510.9 um2, 42.8%   24,137
-               (4,081 violations)
-jl2_snoop      waiting in the queue                 .          .         .                    .
+jl2_data_ctrl  stopped in detailed route, pass 1 at +666.3 ps  +10.3 ps  50,136.1 um2, 26.5%  43,455
+               14.1 GB, queued to run again alone
+jl2_mshr       in detailed route, pass 2 at 10%     +43.7 ps   +10.3 ps  9,510.9 um2, 42.8%   24,137
+               (9,141 violations)
+jl2_snoop      running, detailed placement, then    .          .         .                    .
+               clock tree running
 jl2_victim_buf waiting in the queue                 .          .         .                    .
 jl2_fabric_if  waiting in the queue                 .          .         .                    .
 jl2_inv_queue  waiting in the queue                 .          .         .                    .
@@ -626,10 +629,12 @@ runs before global route and again in detailed route, was the longest
 single step so far: 983 s in ``jl2_mshr`` and 1,434 s in ``jl2_data_ctrl``
 in global route. The first pass of detailed route of ``jl2_mshr`` ran for
 over an hour. The runs got about 0.6 to 0.7 of a core per thread on the
-shared machine. Detailed route of ``jl2_mshr`` held 6.2 GB, and the memory
-of all layout runs together, sampled every minute, peaked at
-10.0 GB. A third unit is started only while the running ones
-hold less than 10 GB.
+shared machine. Detailed route held 7.4 GB in ``jl2_mshr`` and passed
+14.1 GB in ``jl2_data_ctrl`` within its first pass, when the memory of all
+layout runs together, sampled every minute, reached 21.2 GB.
+That run was stopped to keep the machine within its memory. The units now
+run two at a time, and ``jl2_data_ctrl`` is run again from its global route
+last, alone.
 
 8 MSHR file area
 ================

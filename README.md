@@ -160,9 +160,9 @@ timing repaired after it, over both corners.
 
 | Unit | State | Setup slack after global route | Hold slack after global route | Core area, utilization | Standard cells |
 |---|---|---|---|---|---|
-| `jl2_data_ctrl` | in detailed route, pass 1 | +666.3 ps | +10.3 ps | 50,136.1 um2, 26.5% | 43,455 |
-| `jl2_mshr` | in detailed route, pass 1 at 60% (4,081 violations) | +43.7 ps | +10.3 ps | 9,510.9 um2, 42.8% | 24,137 |
-| `jl2_snoop` | waiting in the queue | | | | |
+| `jl2_data_ctrl` | stopped in detailed route, pass 1 at 14.1 GB, queued to run again alone | +666.3 ps | +10.3 ps | 50,136.1 um2, 26.5% | 43,455 |
+| `jl2_mshr` | in detailed route, pass 2 at 10% (9,141 violations) | +43.7 ps | +10.3 ps | 9,510.9 um2, 42.8% | 24,137 |
+| `jl2_snoop` | running, detailed placement, then clock tree running | | | | |
 | `jl2_victim_buf` | waiting in the queue | | | | |
 | `jl2_fabric_if` | waiting in the queue | | | | |
 | `jl2_inv_queue` | waiting in the queue | | | | |
@@ -190,13 +190,14 @@ Other runs, each with its target:
 
 ## Known issues
 
-- `make pnr` has not finished. Detailed route of `jl2_data_ctrl` and
-  `jl2_mshr` was still running, and the other eight units waited in the
-  queue, so no unit has routed figures, review row T5 has no routed hold
-  figure, and the 1.8 ps BC hold miss of `jl2_tag_array` in the earlier
-  layout is not yet shown fixed. The first pass of detailed route took over
-  an hour per unit on two threads of a shared machine, and pin access alone
-  16 to 24 minutes in global route.
+- `make pnr` has not finished. Detailed route of `jl2_mshr` was still
+  running, that of `jl2_data_ctrl` was stopped when it passed 14.1 GB and
+  is queued to run again alone, and the other units were running or waited
+  in the queue. No unit has routed figures, review row T5 has no routed
+  hold figure, and the 1.8 ps BC hold miss of `jl2_tag_array` in the
+  earlier layout is not yet shown fixed. The first pass of detailed route
+  took over an hour per unit on two threads of a shared machine, and pin
+  access alone 16 to 24 minutes in global route.
 - SymbiYosys proves one of the four properties (no message for a queued
   line, k-induction depth 6). Single ownership, dirty data once and the
   MSHR retire bound are undecided after this attempt with strengthened
