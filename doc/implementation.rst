@@ -597,7 +597,7 @@ the core area and utilization, and the standard cells.
 Unit           State                                Setup      Hold      Core area            Cells
 ============== ==================================== ========== ========= ==================== ========
 jl2_data_ctrl  stopped in detailed route, pass 1 at +666.3 ps  +10.3 ps  50,136.1 um2, 26.5%  43,455
-               14.1 GB, queued to run again alone
+               14.4 GB, queued to run again alone
 jl2_mshr       in detailed route, pass 2 at 10%     +43.7 ps   +10.3 ps  9,510.9 um2, 42.8%   24,137
                (9,141 violations)
 jl2_snoop      running, detailed placement, then    .          .         .                    .
@@ -630,7 +630,7 @@ single step so far: 983 s in ``jl2_mshr`` and 1,434 s in ``jl2_data_ctrl``
 in global route. The first pass of detailed route of ``jl2_mshr`` ran for
 over an hour. The runs got about 0.6 to 0.7 of a core per thread on the
 shared machine. Detailed route held 7.4 GB in ``jl2_mshr`` and passed
-14.1 GB in ``jl2_data_ctrl`` within its first pass, when the memory of all
+14.4 GB in ``jl2_data_ctrl`` within its first pass, when the memory of all
 layout runs together, sampled every minute, reached 21.2 GB.
 That run was stopped to keep the machine within its memory. The units now
 run two at a time, and ``jl2_data_ctrl`` is run again from its global route

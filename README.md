@@ -160,7 +160,7 @@ timing repaired after it, over both corners.
 
 | Unit | State | Setup slack after global route | Hold slack after global route | Core area, utilization | Standard cells |
 |---|---|---|---|---|---|
-| `jl2_data_ctrl` | stopped in detailed route, pass 1 at 14.1 GB, queued to run again alone | +666.3 ps | +10.3 ps | 50,136.1 um2, 26.5% | 43,455 |
+| `jl2_data_ctrl` | stopped in detailed route, pass 1 at 14.4 GB, queued to run again alone | +666.3 ps | +10.3 ps | 50,136.1 um2, 26.5% | 43,455 |
 | `jl2_mshr` | in detailed route, pass 2 at 10% (9,141 violations) | +43.7 ps | +10.3 ps | 9,510.9 um2, 42.8% | 24,137 |
 | `jl2_snoop` | running, detailed placement, then clock tree running | | | | |
 | `jl2_victim_buf` | waiting in the queue | | | | |
@@ -191,7 +191,7 @@ Other runs, each with its target:
 ## Known issues
 
 - `make pnr` has not finished. Detailed route of `jl2_mshr` was still
-  running, that of `jl2_data_ctrl` was stopped when it passed 14.1 GB and
+  running, that of `jl2_data_ctrl` was stopped when it passed 14.4 GB and
   is queued to run again alone, and the other units were running or waited
   in the queue. No unit has routed figures, review row T5 has no routed
   hold figure, and the 1.8 ps BC hold miss of `jl2_tag_array` in the
