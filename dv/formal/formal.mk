@@ -5,9 +5,9 @@ FORMAL_DIR    := dv/formal
 FORMAL_BUILD  := $(BUILD)/formal
 SBY           ?= sby
 FORMAL_PROPS  := own dirty queued retire
-FORMAL_CHECKS := base_bmc reach home_bmc
+FORMAL_CHECKS := base_bmc open_bmc all_bmc reach home_bmc
 FORMAL_TASKS  := $(foreach p,$(FORMAL_PROPS),$(p)_ind $(p)_pdr) $(FORMAL_CHECKS) \
-                 own_step dirty_step retire_step
+                 own_step dirty_step retire_step queued_step
 
 .PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_TASKS)) $(addprefix formal-race-,$(FORMAL_PROPS))
 

@@ -3,14 +3,16 @@
 # ============================================================================
 [tasks]
 own_ind     own     ind
-own_pdr     own     pdr
+own_pdr     own     pdr aig
 dirty_ind   dirty   ind
-dirty_pdr   dirty   pdr
+dirty_pdr   dirty   pdr aig
 queued_ind  queued  ind
-queued_pdr  queued  pdr
+queued_pdr  queued  pdr aig
 retire_ind  retire  ind
-retire_pdr  retire  pdr
-open_pdr    open    pdr
+retire_pdr  retire  pdr aig
+open_pdr    open    pdr aig
+open_bmc    open    deep aig
+all_bmc     all     deep aig
 own_step    own     step three
 dirty_step  dirty   step three
 retire_step retire  step three
@@ -31,6 +33,9 @@ six:    depth 6
 step:   timeout 3000
 bmc:    mode bmc
 bmc:    depth 40
+deep:   mode bmc
+deep:   depth 100
+deep:   timeout 2700
 home:   timeout 540
 base:   timeout 21600
 cover:  mode cover
@@ -43,6 +48,7 @@ ind:    smtbmc yices
 step:   smtbmc --induction yices
 pdr:    abc --keep-going pdr
 bmc:    smtbmc yices
+deep:   abc bmc3
 cover:  smtbmc yices
 
 [script]
@@ -51,7 +57,9 @@ read_rtlil jl2_fv.il
 # every invariant is proved in the same run. The step jobs run the induction
 # step alone, to read its counterexample. open_pdr decides the three open
 # properties each on its own in one pdr process, for hosts with few solver
-# slots.
+# slots. open_bmc runs the same three as abc bmc3 from reset, without the
+# invariants, because smtbmc slows down sharply past step 20. all_bmc is
+# base_bmc on abc bmc3.
 own_ind:    chformal -remove t:$check c:*a_single_owner c:*i_* %u %d
 own_step:   chformal -remove t:$check c:*a_single_owner c:*i_* %u %d
 own_pdr:    chformal -remove t:$check c:*a_single_owner %d
@@ -67,14 +75,15 @@ queued_step: chformal -remove t:$check c:*a_queued_silent %d
 open:   chformal -remove t:$check c:*a_single_owner c:*a_dirty_once c:*a_retire_bound %u %u %d
 home:   chformal -remove t:$check c:*a_home_rules %d
 base:   chformal -remove t:$check c:*a_* c:*i_* %u %d
+all:    chformal -remove t:$check c:*a_* c:*i_* %u %d
 cover:  chformal -remove t:$check c:*c_* %d
 # Out-of-range part selects ($shiftx) leave x bits that only show after
 # techmap, and the AIGER writer takes none, so map first and make every x
 # bit a free value. A free value allows more than x does.
-pdr:    opt -full
-pdr:    techmap
-pdr:    opt -fast
-pdr:    setundef -anyseq
+aig:    opt -full
+aig:    techmap
+aig:    opt -fast
+aig:    setundef -anyseq
 
 [files]
 ../../build/formal/jl2_fv.il

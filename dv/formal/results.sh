@@ -11,6 +11,12 @@ declare -A title=(
   [queued]="no message for a queued line"
   [retire]="MSHR retire bound"
 )
+declare -A assertion=(
+  [own]=a_single_owner
+  [dirty]=a_dirty_once
+  [queued]=a_queued_silent
+  [retire]=a_retire_bound
+)
 
 status_of() {
   if [ -f "$1/status" ]; then
@@ -44,6 +50,22 @@ base_depth() {
   fi
 }
 
+# Frames abc bmc3 finished, counted from frame 0, or all of them on a pass
+bmc3_depth() {
+  local log=$1/logfile.txt
+  [ -f "$log" ] || { echo 0; return; }
+  if grep -q "No output asserted in [0-9]* frames" "$log"; then
+    grep -o "No output asserted in [0-9]* frames" "$log" | awk '{print $5}' | tail -n 1
+  else
+    grep -o "engine_0: *[0-9]* + :" "$log" | awk '{n = $2 + 1} END {print n + 0}'
+  fi
+}
+
+# Either engine of the BMC jobs
+bmc_depth() {
+  if grep -q "abc bmc3" "$1/config.sby" 2> /dev/null; then bmc3_depth "$1"; else base_depth "$1"; fi
+}
+
 # Deepest frame pdr closed
 pdr_frame() {
   grep -o "engine_0: *[0-9]* :" "$1/logfile.txt" 2> /dev/null |
@@ -56,6 +78,33 @@ trace_of() {
 
 failed_assertion() {
   grep -o "failed assertion [^ ]*" "$1/logfile.txt" 2> /dev/null | head -n 1 | sed 's/failed assertion //'
+}
+
+# The BMC job that failed on the assertion of a property, if any
+failed_bmc() {
+  local bmc
+  for bmc in base_bmc open_bmc all_bmc; do
+    [ "$(status_of "$build/$bmc")" = FAIL ] || continue
+    failed_assertion "$build/$bmc" | grep -q "${assertion[$1]}" && { echo $bmc; return; }
+  done
+}
+
+# Deepest depth without a failure over the given jobs, or the failure
+check_line() {
+  local name=$1 job s depth=0 best=MISSING
+  shift
+  for job in "$@"; do
+    s=$(status_of "$build/$job")
+    [ "$s" = PASS ] || unproved=1
+    if [ "$s" = FAIL ]; then
+      printf "%-30s %s\n" "$name" "failed: $(failed_assertion "$build/$job") ($job), trace $(trace_of "$build/$job")"
+      return
+    fi
+    [ "$s" = MISSING ] && continue
+    d=$(bmc_depth "$build/$job")
+    [ "$d" -ge "$depth" ] && { depth=$d; best="$s in $job"; }
+  done
+  printf "%-30s %s\n" "$name" "$best, no failure to depth $depth"
 }
 
 unproved=0
@@ -86,14 +135,21 @@ for p in $properties; do
   elif [ "$s_pdr" = FAIL ]; then
     result="failed: $(failed_assertion "$pdr") (abc pdr), trace $(trace_of "$pdr")"
     unproved=1
-  elif [ ! -d "$ind" ] && [ ! -d "$pdr" ] && [ ! -d "$step" ]; then
+  elif bmc_fail=$(failed_bmc "$p") && [ -n "$bmc_fail" ]; then
+    result="failed: $(failed_assertion "$build/$bmc_fail") (BMC from reset, $bmc_fail), trace $(trace_of "$build/$bmc_fail")"
+    unproved=1
+  elif [ ! -d "$ind" ] && [ ! -d "$pdr" ] && [ ! -d "$step" ] && [ ! -d "$build/base_bmc" ] &&
+    [ ! -d "$build/open_bmc" ] && [ ! -d "$build/all_bmc" ]; then
     result="not run"
     unproved=1
   else
-    # The deeper of the induction's base case and the BMC of every assertion
+    # The deepest of the induction's base case and the BMC jobs from reset
     depth=$(base_depth "$ind")
-    d_bmc=$(base_depth "$build/base_bmc")
-    [ "$(status_of "$build/base_bmc")" != FAIL ] && [ "$d_bmc" -gt "$depth" ] && depth=$d_bmc
+    for bmc in base_bmc open_bmc all_bmc; do
+      [ "$bmc" = open_bmc ] && [ "$p" = queued ] && continue
+      d_bmc=$(bmc_depth "$build/$bmc")
+      [ "$(status_of "$build/$bmc")" != FAIL ] && [ "$d_bmc" -gt "$depth" ] && depth=$d_bmc
+    done
     why=$(failed_assertion "$ind")
     engine="induction $s_ind"
     [ "$s_ind" = MISSING ] && engine="induction not run"
@@ -102,31 +158,26 @@ for p in $properties; do
       engine="induction step $([ -n "$why" ] && echo FAIL || status_of "$step")"
     fi
     [ "$s_pdr" = MISSING ] && s_pdr="not run"
-    result="undecided, no failure to depth $depth ($engine${why:+ at $why}, pdr $s_pdr)"
+    result="not proved, bounded at depth $depth from reset ($engine${why:+ at $why}, pdr $s_pdr)"
     unproved=1
   fi
   printf "%-30s %s\n" "${title[$p]}" "$result"
 done
 
 # Every assertion and invariant together, base case only
-s=$(status_of "$build/base_bmc")
-[ "$s" = PASS ] || unproved=1
-if [ "$s" = FAIL ]; then
-  printf "%-30s %s\n" "harness invariants" "failed: $(failed_assertion "$build/base_bmc"), trace $(trace_of "$build/base_bmc")"
-else
-  printf "%-30s %s\n" "harness invariants" "$s, no failure to depth $(base_depth "$build/base_bmc")"
-fi
+check_line "harness invariants" base_bmc all_bmc
 
 # Harness checks: every cover reached, no home rule broken
 s=$(status_of "$build/reach")
 [ "$s" = PASS ] || unproved=1
 reached=$(grep -o "Reached cover statement in step [0-9]* at jl2_fv_top: [a-z_]*" \
   "$build/reach/logfile.txt" 2> /dev/null | awk '{printf "%s%s (step %s)", sep, $NF, $6; sep = ", "}')
+# Steps searched before the run ended, for the covers not reached
+searched=$(grep -o "Checking cover reachability in step [0-9]*" "$build/reach/logfile.txt" 2> /dev/null |
+  awk '{n = $NF} END {print (n == "" ? 0 : n)}')
 printf "%-30s %s\n" "harness covers" \
-  "$([ "$s" = PASS ] && echo "all reached" || echo "$s"), reached: ${reached:-none}"
-s=$(status_of "$build/home_bmc")
-[ "$s" = PASS ] || unproved=1
-printf "%-30s %s\n" "harness home rules" "$s, no failure to depth $(base_depth "$build/home_bmc")"
+  "$([ "$s" = PASS ] && echo "all reached" || echo "$s, others not reached to depth $searched"), reached: ${reached:-none}"
+check_line "harness home rules" home_bmc all_bmc
 
 if [ $unproved -ne 0 ]; then
   echo "formal: not every property is proved"
