@@ -294,3 +294,41 @@ Other runs, each with its target:
   12 s), with a layout run on three other cores of the machine. About
   four fifths of the test time (29 of 36 minutes) is the compiling of the
   nine testbench builds.
+
+## Home node
+
+The repository holds a second block, the directory home node with a snoop
+filter (`jl2_hn_top`, prefix `jl2_hn_`). It sits below the Jinju-L2 caches
+on the mesh, serves the requests of one address slice with the L2's message
+set, lists the holders of each line in an inclusive snoop filter, snoops
+only the listed caches and reads and writes memory through an AXI4 manager.
+It has its own documents, file lists, testbench and make targets, and
+builds and tests without the L2 RTL. Only the system test of `make test`
+runs L2 instances over it.
+
+| Document | Contents |
+|---|---|
+| `doc/hn/interface.rst` | Parameters, ports, messages, transaction table, ordering, errors, registers and cycle budgets |
+| `doc/hn/architecture.rst` | Units, pipeline H0 to H3, trackers and buffers |
+| `doc/hn/design_review.rst` | Review rows H1 to H12 and HM1 to HM4, each with its fix and test |
+| `doc/hn/models.rst` | Murphi models of the protocol and pipeline, and what they leave out |
+| `doc/hn/verification.rst` | Testbench, reference model, test lists and results |
+| `include/jl2_hn_regs.h` | C register header |
+
+The RTL is listed in `rtl/hn/jl2_hn_rtl.f` (synthesis) and
+`rtl/hn/jl2_hn_sim.f` (with the SRAM and register-file models). The home's
+targets are below. `make lint`, `make test` and `make elab` run the first
+four of them in CI beside the L2's.
+
+| Target | What it does | Where it runs |
+|---|---|---|
+| `make hn-lint` | Verilator `-Wall` and slang on five builds (default, small, middle, large, layout) | CI |
+| `make hn-elab` | Yosys on the same five builds, failing on latches, loops, undriven or multiply driven nets | CI |
+| `make hn-unit` | Unit tests of `jl2_hn_req_q` and `jl2_hn_tracker`, three seeds each | CI |
+| `make hn-tb` | The home's testbench on four builds: directed, review, error, Murphi counterexample, random and budget tests | CI |
+| `make hn-model` | Murphi protocol and pipeline models of the home (also run by `make model`) | outside CI |
+| `make hn-synth` | OpenROAD flow synthesis and OpenSTA timing at the slow corner, default and layout builds | outside CI |
+
+The system test is the L2 testbench build `hnsys` (four `jl2_top`
+instances over the RTL home, `dv/tests/hn_system.list`), part of
+`make test`.
