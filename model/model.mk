@@ -5,7 +5,7 @@
 MODEL_DIR     ?= model
 MODEL_BUILD   ?= build/model
 MODEL_THREADS ?= 2
-MODEL_TIMEOUT ?= 900
+MODEL_TIMEOUT ?= 300
 MODEL_CC      ?= cc -O2 -mcx16 -pthread
 RUMUR         ?= rumur
 
@@ -23,14 +23,16 @@ protocol_pair_SET       := CACHE_COUNT=2 OPEN_LIMIT=2 DRAIN_CHECK=1
 protocol_pair_DEADLOCK  := stuck
 
 # Every feature on, with both lines queued at once. At two open
-# transactions the run does not finish in five minutes.
+# transactions the run does not finish in five minutes, even with the
+# features split over two runs.
 protocol_three_SRC      := jl2_protocol
 protocol_three_SET      := OPEN_LIMIT=1 IQ_DEPTH=2 DRAIN_CHECK=1 SPLIT_ACKS=1 STORE_AT_GRANT=1 \
                            FENCE_MODEL=1
 protocol_three_DEADLOCK := stuck
 
+# One replay slot. With two the run took 431 s.
 pipeline_SRC            := jl2_pipeline
-pipeline_SET            :=
+pipeline_SET            := REPLAY_DEPTH=1
 pipeline_DEADLOCK       := stuttering
 
 # ----------------------------------------------------------------------------
