@@ -93,8 +93,8 @@ S6   Single-ported banks could not sustain        serious  Data banks are one-re
 M1   A SnpInv lookup in the P3 cycle that moves   serious  An apply that finds no line frees its    make model (pipeline run),
      an S line to the victim buffer queued an              entry with no tag write, and the         model_iq_victim_race
      entry for a line no longer in the tags                victim's EvictClean waits for the apply
-M2   LOAD, STORE, LOAD to one line under an S     serious  CompAck waits only for the targets ahead make model (pipeline run),
-     grant: CompAck waited for the second LOAD,            of the first one that the granted state  model_store_between_loads
+M2   LOAD, STORE, LOAD to one line under an S     serious  CompAck waits only for the targets ahead model_store_between_loads
+     grant: CompAck waited for the second LOAD,            of the first one that the granted state
      which waited for the STORE, which waited for          cannot serve
      the Upgrade after CompAck
 M3   With UpgradeGrant always E, PREFETCH_W on an serious  UpgradeGrant is M when the requester     make model (protocol

@@ -225,21 +225,21 @@ when its covers are hit, apart from those that its make variable
 ======
 
 The runs of ``make hn-model`` are listed below with the constants that they
-change. The figures were measured by ``make -f model/hn_model.mk hn-model``
-on a shared host with a load average of 16 to 19 on 8 cores, where each run
-had about one core. Each run must finish within HN_MODEL_TIMEOUT (300 s) and
-fails otherwise.
+change. The figures were measured by ``make model HN_MODEL_THREADS=2``,
+which runs them first, with each run on two threads on a shared 8-core host
+at a load average of about 28. Each run must finish within HN_MODEL_TIMEOUT
+(300 s) and fails otherwise. Every run passed.
 
 =================== ========================================= ========= ====== ======
 Run                 Settings                                  States    Wall   CPU
 =================== ========================================= ========= ====== ======
-hn_protocol_pair    2 caches, 2 open at once                  909,830   100 s  98 s
-hn_protocol_wide    2 caches, 3 open at once, merged acks,    1,457,861 173 s  179 s
+hn_protocol_pair    2 caches, 2 open at once                  909,830   127 s  81 s
+hn_protocol_wide    2 caches, 3 open at once, merged acks,    1,457,861 226 s  152 s
                     no memory errors
-hn_protocol_three   3 caches, 1 open at once, no memory       999,162   195 s  184 s
+hn_protocol_three   3 caches, 1 open at once, no memory       999,162   250 s  171 s
                     errors
-hn_protocol_tracker 2 caches, 2 open at once, 1 tracker       841,897   85 s   90 s
-hn_pipeline         as in section 3.3                         1,928,048 143 s  170 s
+hn_protocol_tracker 2 caches, 2 open at once, 1 tracker       841,897   125 s  85 s
+hn_pipeline         as in section 3.3                         1,928,048 249 s  172 s
 =================== ========================================= ========= ====== ======
 
 The three-cache run cannot reach a SnpShared on a pinned CLEAN, which needs

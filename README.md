@@ -74,7 +74,7 @@ brought up to date at each release.
 | `make elab` | Yosys reads the design and fails on latches, logic loops, undriven or multiply driven nets | CI |
 | `make mutants` | Applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy and runs its test, failing when a row differs from its recorded result | outside CI |
 | `make regress` | Long random seeds of every `dv/tests/*_long.list` | outside CI |
-| `make model` | Murphi protocol and pipeline models with rumur, each protocol run within five minutes, and the home node models of `model/hn_model.mk` when present | outside CI |
+| `make model` | Murphi protocol and pipeline models with rumur, each run within five minutes, and the home node models of `model/hn_model.mk` when present | outside CI |
 | `make formal` | SymbiYosys proofs of the four properties on two caches of two sets, two ways and two MSHRs | outside CI |
 | `make eqy` | eqy equivalence proofs of the mutant rows listed in `dv/formal/eqy/rows.list`, after a planted control that must be found different | outside CI |
 | `make miter` | Reset-convergence proofs of mutant rows on `jl2_top` of the formal build (`dv/formal/miter/rows.list`) | outside CI |
@@ -178,7 +178,7 @@ Other runs, each with its target:
 | Run | Result |
 |---|---|
 | `make test` | 234 runs on nine builds: 233 passed, 1 failed (`tiny/rand_2c +IQ_LOAD`, listed), in `.ci/run` of 75c7e38 on two cores |
-| `make model` | four rumur runs pass with no error and no deadlock, on two threads: `protocol_line` (3 caches, 1 line, 3 open at once, 72,964 states, 2 s), `protocol_pair` (2 caches, 2 lines, 2 open, 324,993 states, 13 s), `protocol_three` (3 caches, 2 lines, 1 open, 2 queue entries, 1,127,695 states, 67 s) and `pipeline` (2,941,384 states, 431 s). Every protocol run has split acknowledgements, store at grant and the fence model on. `protocol_three` leaves out two or more transactions open at once, and the pipeline run takes longer than five minutes |
+| `make model` (`HN_MODEL_THREADS=2`) | the five home node runs and four rumur runs pass with no error and no deadlock, each on two threads and within five minutes: `protocol_line` (3 caches, 1 line, 3 open at once, 72,964 states, 6 s), `protocol_pair` (2 caches, 2 lines, 2 open, 324,993 states, 33 s), `protocol_three` (3 caches, 2 lines, 1 open, 2 queue entries, 1,127,695 states, 202 s) and `pipeline` (1 replay slot, 187,520 states, 75 s). Every protocol run has split acknowledgements, store at grant and the fence model on. `protocol_three` leaves out two or more transactions open at once, and `pipeline` a second core request in the replay queue. The home node figures are in `doc/hn/models.rst` |
 | `make formal` | "no message for a queued line" proved by k-induction (depth 6). Single ownership, dirty data once and the MSHR retire bound undecided: every property and all 15 harness invariants hold to depth 20 from reset, the induction step of single ownership fails at length 3, and abc pdr gave no result in 6,387 s. Run on the RTL of d7e4256 |
 | bound SVA | each of the four properties runs as a bound assertion in `make test`, and each was seen failing on a broken copy of this release's RTL, listed in `doc/verification.rst` section 6 |
 | `make formal-book` | the MSHR book invariant of `jl2_req_book` passes k-induction (depth 12) and abc pdr |
@@ -212,16 +212,22 @@ Other runs, each with its target:
   counter against the MSHR phases. The proofs ran on the RTL before this
   release's restructuring, and the harness reads internal signals of the
   restructured units, so `make formal` has not been run on this release.
-- The pipeline run of `make model` takes 431 s, past the five-minute limit
-  of a model run, and has not been cut down.
+- The pipeline run of `make model` has one replay slot, because with two
+  it took 431 s, past the five-minute limit of a model run. It leaves out a
+  second core request while one is parked or in P1 to P3, so the LOAD,
+  STORE, LOAD case of review row M2 is checked only by the directed test
+  `model_store_between_loads`.
 - The Murphi run at three caches and two lines (`protocol_three` of
   `make model`) has every feature on but allows one open transaction at a
-  time, because at two it did not finish within five minutes with
-  SPLIT_ACKS alone kept apart (2.0 million states and 0.3 million queued
-  after 300 s on one thread). Two or
-  more transactions open at once are checked with three caches on one line
-  (`protocol_line`) and with two caches on two lines (`protocol_pair`), but
-  not with three caches on two lines.
+  time. At two, with the features split over two runs (split
+  acknowledgements with store at grant, and the fence model alone),
+  neither finished within five minutes. The first, run by hand as
+  `doc/verification.rst` section 5 describes, had 5.2 million states and
+  0.35 million queued after 1,592 s (522 s of CPU time) when it was
+  stopped.
+  Two or more transactions open at once are checked with three caches on
+  one line (`protocol_line`) and with two caches on two lines
+  (`protocol_pair`), but not with three caches on two lines.
 - `jl2_dirty_chk` waits at most 4,096 cycles with both outbound credits
   free for the handoff of dirty data, a testbench bound.
 - The T2 and T4 cases are each reached at one timing per sweep of their
