@@ -21,6 +21,9 @@ int     sys_fill_beats;
 int     sys_inst_run;
 int     sys_inst_max;
 bit     sys_mon_on;
+longint sys_fill_at;
+longint sys_snp_at;
+longint sys_ack_at;
 
 // verilator lint_off BLKSEQ  // monitor state is read back within the same cycle
 always @(posedge clk) begin
@@ -31,6 +34,7 @@ always @(posedge clk) begin
   end else begin
     for (int s = 0; s < 256; s++) if (sys_snp_open[s] && sys_rsp_credit == 0) sys_snp_blocked[s]++;
     if (`JL2_SYS_C0.s_snp_valid) begin
+      sys_snp_at = cycle;
       sys_snp_open[`JL2_SYS_C0.s_snp_txn] = 1'b1;
       sys_snp_start[`JL2_SYS_C0.s_snp_txn] = cycle;
       sys_snp_blocked[`JL2_SYS_C0.s_snp_txn] = 0;
@@ -46,7 +50,11 @@ always @(posedge clk) begin
         if (lat > sys_snp_max) sys_snp_max = lat;
       end
     end
-    if (`JL2_SYS_C0.s_dat_valid) sys_fill_beats++;
+    if (`JL2_SYS_C0.m_rsp_valid && `JL2_SYS_C0.m_rsp_op == `JL2_MRSP_COMPACK) sys_ack_at = cycle;
+    if (`JL2_SYS_C0.s_dat_valid) begin
+      sys_fill_beats++;
+      sys_fill_at = cycle;
+    end
     if (`JL2_SYS_C0.u_dut.u_req_pipe.mshr_inst_grant) sys_inst_run++;
     else sys_inst_run = 0;
     if (sys_mon_on && sys_inst_run > sys_inst_max) sys_inst_max = sys_inst_run;
@@ -111,11 +119,29 @@ task automatic sys_check_memory(line_t lines[$], string tag);
   $display("%s: memory of %0d lines checked against the model", tag, lines.size());
 endtask
 
+`ifdef JL2_HN_SYSTEM
+// ============================================================================
+// RTL home node traffic
+// ============================================================================
+`define JL2_SYS_HOME jl2_tb_top.u_home
+
+function automatic void sys_home_report(string tag);
+  $display("%s: home sent %0d SnpShared, %0d SnpInv (%0d back-invalidation), %0d UpgradeGrant, %0d WbAck",
+           tag, `JL2_SYS_HOME.snoops_shared, `JL2_SYS_HOME.snoops_inv, `JL2_SYS_HOME.snoops_binv,
+           `JL2_SYS_HOME.upgrade_grants, `JL2_SYS_HOME.wb_acks);
+  $display("%s: home granted data in S %0d, E %0d, M %0d", tag, `JL2_SYS_HOME.grants_s,
+           `JL2_SYS_HOME.grants_e, `JL2_SYS_HOME.grants_m);
+endfunction
+`endif
+
 function automatic void sys_model_ok(string tag);
   int errs;
   errs = jl2_ref_pkg::jl2_ref_finish(cycle);
   check(errs == 0, $sformatf("%s: reference model reports %0d errors", tag, errs));
   jl2_ref_pkg::print_stats(tag);
+`ifdef JL2_HN_SYSTEM
+  sys_home_report(tag);
+`endif
 endfunction
 
 task automatic sys_need_caches(int n, string tag, output bit ok);
@@ -238,6 +264,16 @@ task automatic test_rand(int need, string tag);
   for (int t = 0; t < WAYS + 2; t++) pool.push_back(line_at(t, 0));
   for (int t = 0; t < 3; t++) pool.push_back(line_at(t, 1));
   for (int t = 0; t < 2; t++) pool.push_back(line_at(t + 1, 2));
+`ifdef JL2_HN_SYSTEM
+  // Set 0 splits over two snoop filter sets, so the caches evict its lines
+  // themselves. Set 3 gets one more line than a snoop filter set holds, so
+  // the home back-invalidates.
+  if (!iqload_on()) begin
+    int step;
+    step = (`JL2_SYS_HOME.sf_sets() > SETS) ? `JL2_SYS_HOME.sf_sets() / SETS : 1;
+    for (int t = 0; t <= `JL2_SYS_HOME.sf_ways(); t++) pool.push_back(line_at(step * t, 3));
+  end
+`endif
   if (iqload_on()) iqload_setup(pool);
 
   start = cycle;
@@ -272,6 +308,16 @@ task automatic test_rand(int need, string tag);
   sys_rand_report(tag);
   if (iqload_on()) iqload_report(tag);
   check(sys_ops_done[0] > 0, $sformatf("%s: no operation completed", tag));
+  check(reset_count > 0, $sformatf("%s: no reset under traffic", tag));
+`ifdef JL2_HN_SYSTEM
+  if (!iqload_on()) begin
+    check(`JL2_SYS_HOME.snoops_shared > 0 && `JL2_SYS_HOME.snoops_inv > 0, $sformatf(
+          "%s: the home sent no SnpShared or no SnpInv", tag));
+    check(`JL2_SYS_HOME.snoops_binv > 0, $sformatf("%s: the home never back-invalidated", tag));
+    check(`JL2_SYS_HOME.upgrade_grants > 0, $sformatf("%s: no Upgrade was granted", tag));
+    check(`JL2_SYS_HOME.wb_acks > 0, $sformatf("%s: no Writeback was acknowledged", tag));
+  end
+`endif
 endtask
 
 // ============================================================================
@@ -783,6 +829,7 @@ endtask
 
 // A snoop for a line of the same set arrives between a fill's data and its
 // install
+`ifndef JL2_HN_SYSTEM
 task automatic test_sys_snoop_fill_window();
   cfg.home_random  = 0;
   cfg.home_latency = 40;
@@ -815,6 +862,77 @@ task automatic test_sys_snoop_fill_window();
   wait_quiet();
   sys_model_ok("sys_snoop_fill_window");
 endtask
+`else
+// The RTL home snoops only through its directory, so cache 1 reads the line
+// (SnpShared) or writes it (SnpInv). Its request leads or trails the load of
+// cache 0 so that the snoop reaches cache 0 up to three cycles after the
+// second fill beat. The lead is corrected after every round from the arrival
+// cycles seen at cache 0.
+task automatic test_sys_snoop_fill_window();
+  int lead;
+  int hits;
+  bit ok;
+  sys_need_caches(2, "sys_snoop_fill_window", ok);
+  if (!ok) return;
+  cfg.home_random  = 0;
+  cfg.home_latency = 40;
+  lead = 45;
+  hits = 0;
+  for (int k = 0; k < 16; k++) begin
+    line_t victim;
+    line_data_t d;
+    bit [2:0] st;
+    int t0, t1;
+    core_result_t r;
+    int set;
+    bit inv;
+    longint round;
+    longint start;
+    int fill, snoop, ack;
+    set = 20 + k;
+    inv = (k / 4) % 2 != 0;
+    victim = line_at(200, set);
+    store(0, addr_of(victim), sys_beat_values(0), 32'hffff_ffff, st);
+    for (int w = 1; w < 3; w++) load(0, addr_of(line_at(200 + w, set)), 1, d, st);
+    wait_quiet();
+
+    // Miss of cache 0 and request of cache 1
+    round = cycle;
+    start = cycle;
+    if (lead < 0) begin
+      if (inv) nb_store(1, addr_of(victim), sys_beat_values(1), 32'h0000_ffff, t1);
+      else nb_load(1, addr_of(victim), 1, t1);
+      wait_cycles(-lead);
+      start = cycle;
+      nb_load(0, addr_of(line_at(210, set)), 1, t0);
+    end else begin
+      nb_load(0, addr_of(line_at(210, set)), 1, t0);
+      wait_cycles(lead);
+      if (inv) nb_store(1, addr_of(victim), sys_beat_values(1), 32'h0000_ffff, t1);
+      else nb_load(1, addr_of(victim), 1, t1);
+    end
+    wait_ticket(t0, r);
+    check(r.status == 3'(`JL2_RSP_OKAY), "sys_snoop_fill_window: load failed");
+    wait_ticket(t1, r);
+    check(r.status == 3'(`JL2_RSP_OKAY), "sys_snoop_fill_window: request of cache 1 failed");
+    wait_quiet();
+
+    // Arrivals at cache 0, from its load
+    fill  = int'(sys_fill_at - start);
+    snoop = int'(sys_snp_at - start);
+    ack   = int'(sys_ack_at - start);
+    check(sys_snp_at >= round, $sformatf("sys_snoop_fill_window %0d: cache 0 was not snooped", k));
+    if (sys_snp_at >= round && snoop >= fill && snoop <= ack) hits++;
+    $display("sys_snoop_fill_window %0d: %s at %0d, fill data at %0d, CompAck at %0d", k,
+             inv ? "SnpInv" : "SnpShared", snoop, fill, ack);
+    if (sys_snp_at >= round) lead += fill + (k + 1) % 4 - snoop;
+  end
+  $display("sys_snoop_fill_window: %0d of 16 snoops reached cache 0 between its fill data and CompAck",
+           hits);
+  check(hits > 0, "sys_snoop_fill_window: no snoop met a fill before its install");
+  sys_model_ok("sys_snoop_fill_window");
+endtask
+`endif
 
 // A snoop breaks an LR reservation
 task automatic test_sys_lr_break();
@@ -1184,4 +1302,7 @@ initial begin
 end
 
 `undef JL2_SYS_C0
+`ifdef JL2_HN_SYSTEM
+`undef JL2_SYS_HOME
+`endif
 // verilator lint_on UNUSEDSIGNAL

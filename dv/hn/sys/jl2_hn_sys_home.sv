@@ -7,8 +7,11 @@ module jl2_hn_sys_home #(
     parameter int PADDR_WIDTH = 48,
     parameter int TRACKERS    = 16,
     parameter int BINV        = 4,
-    parameter int SF_ENTRIES  = 1024,
-    parameter int SF_WAYS     = 4
+    // 1024 sets, twice the sets of a cache, so the lines of one cache set
+    // spread over two snoop filter sets and the caches evict before the home
+    // back-invalidates
+    parameter int SF_ENTRIES  = 8192,
+    parameter int SF_WAYS     = 8
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -40,6 +43,24 @@ module jl2_hn_sys_home #(
 
   bit trace;
   initial trace = $test$plusargs("TRACE");
+
+  // Home traffic since time zero, for the figures of the tests
+  int snoops_shared;
+  int snoops_inv;
+  int snoops_binv;
+  int upgrade_grants;
+  int grants_s;
+  int grants_e;
+  int grants_m;
+  int wb_acks;
+
+  function automatic int sf_sets();
+    return SF_ENTRIES / SF_WAYS;
+  endfunction
+
+  function automatic int sf_ways();
+    return SF_WAYS;
+  endfunction
 
   // ==========================================================================
   // Home node ports
@@ -297,7 +318,32 @@ module jl2_hn_sys_home #(
   function automatic longint mem_delay();
     if (cfg.home_random)
       return longint'(cfg.home_lat_min + $urandom % (cfg.home_lat_max - cfg.home_lat_min + 1));
-    return 20;
+    return longint'(cfg.home_latency);
+  endfunction
+
+  // Snoops of the held line to the held cache wait in the mesh
+  function automatic bit snoop_held(int c, snp_msg_t m);
+    return cfg.snp_hold && m.line == cfg.snp_hold_line &&
+        (cfg.snp_hold_cache < 0 || cfg.snp_hold_cache == c);
+  endfunction
+
+  // First request of a cache that may enter the home, -1 for none. A held
+  // Writeback stays in the mesh and so do the later requests of its line,
+  // which keeps one cache's order per line.
+  function automatic int next_request(int c);
+    line_t held[$];
+    foreach (req_wait[c][i]) begin
+      bit blocked;
+      blocked = 1'b0;
+      foreach (held[h]) if (held[h] == req_wait[c][i].line) blocked = 1'b1;
+      if (blocked) continue;
+      if (cfg.home_hold_wb && req_wait[c][i].op == `JL2_REQ_WB) begin
+        held.push_back(req_wait[c][i].line);
+        continue;
+      end
+      return i;
+    end
+    return -1;
   endfunction
 
   function automatic line_t line_of(logic [LW-1:0] line);
@@ -435,12 +481,13 @@ module jl2_hn_sys_home #(
       if (home_req_credit > 0 && !stall()) begin
         for (int k = 0; k < NC; k++) begin
           int c;
+          int i;
           c = (req_turn + k) % NC;
-          // A Writeback at the head waits in the mesh while the test holds them
-          if (req_wait[c].size() > 0 && !(cfg.home_hold_wb && req_wait[c][0].op == `JL2_REQ_WB))
-          begin
+          i = next_request(c);
+          if (i >= 0) begin
             req_msg_t m;
-            m = req_wait[c].pop_front();
+            m = req_wait[c][i];
+            req_wait[c].delete(i);
             home_req_credit--;
             req_due[c]++;
             req_turn = c + 1;
@@ -511,6 +558,9 @@ module jl2_hn_sys_home #(
         m.op   = m_snp_op;
         m.txn  = m_snp_txn;
         m.line = line_of(m_snp_line);
+        if (m_snp_op == `JL2_SNP_INV) snoops_inv++;
+        else snoops_shared++;
+        if (m_snp_txn[6]) snoops_binv++;
         if (int'(m_snp_dst) >= num_caches) tb_error($sformatf("home snoop to node %0d", m_snp_dst));
         else snp_wait[m_snp_dst].push_back(m);
         open_snoops++;
@@ -521,6 +571,8 @@ module jl2_hn_sys_home #(
         m.txn   = m_rsp_txn;
         m.line  = line_of(m_rsp_line);
         m.state = m_rsp_state;
+        if (m_rsp_op == `JL2_SRSP_UPGGRANT) upgrade_grants++;
+        else wb_acks++;
         if (int'(m_rsp_dst) >= num_caches)
           tb_error($sformatf("home response to node %0d", m_rsp_dst));
         else hrsp_wait[m_rsp_dst].push_back(m);
@@ -532,6 +584,13 @@ module jl2_hn_sys_home #(
         m.state = m_dat_state;
         m.beat  = m_dat_beat;
         m.data  = m_dat_data;
+        if (!m_dat_beat)
+          case (m_dat_state)
+            `JL2_ST_S: grants_s++;
+            `JL2_ST_E: grants_e++;
+            `JL2_ST_M: grants_m++;
+            default: ;
+          endcase
         if (int'(m_dat_dst) >= num_caches) tb_error($sformatf("home data to node %0d", m_dat_dst));
         else hdat_wait[m_dat_dst].push_back(m);
       end
@@ -540,14 +599,22 @@ module jl2_hn_sys_home #(
         snp_valid[c]  <= 1'b0;
         hrsp_valid[c] <= 1'b0;
         hdat_valid[c] <= 1'b0;
-        if (snp_wait[c].size() > 0 && snp_credit[c] > 0 && !stall()) begin
-          snp_msg_t m;
-          m = snp_wait[c].pop_front();
-          snp_credit[c]--;
-          home_snp_due++;
-          snp_valid[c] <= 1'b1;
-          snp_msg[c]   <= m;
-          log_evt(c, CH_SNP, int'(m.op), int'(m.txn), m.line, 3'd0, 1'b0);
+        // A held snoop lets the snoops of other lines pass, because the
+        // home has at most one transaction open per line
+        if (snp_credit[c] > 0 && !stall()) begin
+          int i;
+          i = -1;
+          foreach (snp_wait[c][k]) if (i < 0 && !snoop_held(c, snp_wait[c][k])) i = k;
+          if (i >= 0) begin
+            snp_msg_t m;
+            m = snp_wait[c][i];
+            snp_wait[c].delete(i);
+            snp_credit[c]--;
+            home_snp_due++;
+            snp_valid[c] <= 1'b1;
+            snp_msg[c]   <= m;
+            log_evt(c, CH_SNP, int'(m.op), int'(m.txn), m.line, 3'd0, 1'b0);
+          end
         end
         if (hrsp_wait[c].size() > 0 && hrsp_credit[c] > 0 && !stall()) begin
           hrsp_msg_t m;
