@@ -532,7 +532,8 @@ processes) and the pdr job (abc pdr, one process) together
 (``dv/formal/race.sh``). The first of the two to end with a pass or a
 failure decides, and the other is stopped. Both are limited to 21,600 s.
 Then ``base_bmc`` checks every property, harness check and invariant
-together from reset to depth 40, and the cover and home-rule jobs run.
+together from reset to depth 40, ``open_bmc`` and ``all_bmc`` follow, and
+the cover and home-rule jobs run.
 ``dv/formal/results.sh`` prints one line per property: proved with its
 engine, depth and time, failed with the failing assertion and its trace, or
 undecided with the deepest depth to which no failure exists. An undecided
@@ -540,7 +541,16 @@ property fails the target. The jobs ``own_step``, ``dirty_step`` and
 ``retire_step`` run the induction step alone at length 3 and write its
 counterexample. ``open_pdr`` runs pdr on single ownership, dirty data and
 the retire bound in one process, each decided on its own (``abc
---keep-going pdr``), for a host with few free solver slots.
+--keep-going pdr``), for a host with few free solver slots. The job
+``queued_step`` runs the induction step of queued silence alone at length
+6. Two BMC jobs run on abc bmc3 to depth 100 within 2,700 s, because the
+smtbmc runs slow down sharply past step 20: ``open_bmc`` checks single
+ownership, dirty data and the retire bound, and ``all_bmc`` checks every
+assertion and invariant, as ``base_bmc`` does. Every job can be run alone
+with ``make formal-<job>``, after which ``dv/formal/results.sh build/formal``
+prints the summary. For a property that is not proved, it reports the
+deepest depth reached by any BMC job and by the base case of its induction.
+A depth of N means that no failure exists in steps 0 to N - 1 from reset.
 
 The AIGER export of the pdr jobs used to stop on x bits. They come from the
 30 ``$shiftx`` cells that Yosys builds for variable part selects that can
@@ -548,56 +558,73 @@ point past their vector (in ``jl2_mshr.v``, ``jl2_req_lookup.v`` and
 ``jl2_amo_alu.v``, as named by the source attributes of the cells). The x
 bits appear only when those cells are mapped to gates, which sby does after
 the job script, so the ``setundef -anyseq`` of the script found none.
-Mapping every other cell type leaves no x bit. The pdr jobs now map the
-design to gates within the script (``opt -full``, ``techmap``, ``opt
+Mapping every other cell type leaves no x bit. The pdr and bmc3 jobs now
+map the design to gates within the script (``opt -full``, ``techmap``, ``opt
 -fast``) and then run ``setundef -anyseq``, so each of those bits becomes a
 free value in every cycle. A free value allows every behaviour that an x
-allows, so a pdr pass would hold for the RTL, while a pdr failure trace
-would have to be checked against the RTL. The induction jobs are read
-without this step.
+allows, so a pass or a bounded result of these jobs holds for the RTL,
+while a failure trace would have to be checked against the RTL. The
+smtbmc jobs are read without this step.
 
-The results below were measured on the RTL of commit d7e4256 (the main
-branch before the restructuring of ``jl2_mshr``, ``jl2_req_pipe``,
-``jl2_victim_buf``, ``jl2_snoop`` and ``jl2_core_if``), at load averages of
-30 to 66 on the 8-core host, with at most three solver processes at once.
-The target was not run in one pass. The jobs were started with sby as the
-target starts them: ``own_step`` three times, ``queued_step`` once,
-``open_pdr`` once in place of the three separate pdr jobs, to stay within
-the three solver processes beside the rumur run, and ``base_bmc`` once. The
-induction jobs of the four properties, ``dirty_step``, ``retire_step``, the
-cover job and the home-rule job were not run. Queued silence is proved by
-its induction step at length 6 together with the base case of
-``base_bmc``, which covers more than six steps. Every run still open at
-02:50 UTC was stopped then, and the figures are those reached.
+The results below were measured on the RTL of commit ee65a8f, the release
+with the register cut of ``jl2_req_pipe``. The harness read this RTL
+unchanged, and every internal signal of the table above was found. The jobs
+ran at load averages of about 15 on the 8-core host, each under ``nice -n
+5``, with at most two solver processes at once. The target was not run in
+one pass. Each job was started with its own ``make formal-<job>`` target and
+the summary was printed by ``dv/formal/results.sh``. The induction and pdr
+jobs of the four properties, ``open_pdr`` and the step jobs of single
+ownership, dirty data and the retire bound were not run, because no new
+harness invariant was ready, so no new induction was attempted for those
+three. ``base_bmc`` was stopped by hand during step 23, to free its solver
+slot for ``all_bmc``.
 
-================ ========================== ============================= =============================
-Property         Induction                  abc pdr (``open_pdr``)        Result
-================ ========================== ============================= =============================
-Single ownership Step at length 3 fails     No result and no              Undecided, no failure to
-                 (third counterexample      counterexample after          depth 20
-                 below)                     6,387 s
-Dirty data once  Not run                    As above (same run)           Undecided, no failure to
-                                                                          depth 20
-Queued silence   Step at length 6 passes    Not run                       Proved, k-induction depth 6
-                 (322 s), base case in
-                 ``base_bmc``
-Retire bound     Not run                    As above (same run)           Undecided, no failure to
-                                                                          depth 20
-================ ========================== ============================= =============================
+The results of the four properties are listed below.
 
-The pdr process had 546 s of CPU time in its 6,387 s of wall time and had
-found no counterexample for any of the three properties. ``base_bmc``
-checked every property, harness check and the fifteen
-invariants together from reset with no failure to depth 20 in
-2,382 s, below the depths of 23 and 34 of the earlier runs, which
-checked fewer assertions. The random run of the harness (ten seeds of
-20,000 cycles, the binary of ``make formal-sim``) passed every seed with all
-fifteen invariants checked in every cycle, with 1,248 to 1,298 fabric
-requests and 221 to 245 memory writes per seed and a longest retire wait of
-70 counted cycles.
+================ =============================================================
+Property         Result
+================ =============================================================
+Single ownership Not proved. Bounded at depth @OPEN@ from reset (``open_bmc``)
+Dirty data once  Not proved. Bounded at depth @OPEN@ from reset (``open_bmc``)
+Queued silence   Proved by k-induction at depth 6. The step (``queued_step``)
+                 passes in 38 s and already closes at length 3. The base case
+                 comes from ``base_bmc`` (23 steps) and ``all_bmc``
+Retire bound     Not proved. Bounded at depth @OPEN@ from reset (``open_bmc``)
+================ =============================================================
 
-The induction step of single ownership was run three times at length 3,
-each time after adding the invariants that its last counterexample broke.
+The jobs that ran are listed below. Memory is the peak of the summed
+resident size of all processes of a job, sampled every 15 s.
+
+=============== ================== ========================= ======= ======== =======
+Job             Engine             Result                    Depth   Wall     Memory
+=============== ================== ========================= ======= ======== =======
+``queued_step`` smtbmc yices,      Induction step passes     6       38 s     0.3 GB
+                induction only
+``base_bmc``    smtbmc yices       Stopped, no failure       23      1,486 s  1.1 GB
+``open_bmc``    abc bmc3           @OPENRES@                 @OPEN@  @OPENT@  @OPENM@
+``all_bmc``     abc bmc3           @ALLRES@                  @ALL@   @ALLT@   @ALLM@
+``home_bmc``    smtbmc yices       Time-out at 540 s,        22      542 s    0.9 GB
+                                   no failure
+``reach``       smtbmc yices,      Time-out at 540 s, six    27      541 s    1.8 GB
+                cover              of nine covers reached
+=============== ================== ========================= ======= ======== =======
+
+The cover job reached a ready core port and an accepted core request (step
+6), a core response (step 8), a fabric request (step 10), a grant beat
+(step 13) and a queued invalidation (step 26). An M grant to cache 1, a
+memory write and dirty snoop data were not reached in 27 steps. Note that
+the bounded traces may therefore hold no dirty line at all. The retire bound counts 133 cycles,
+so no violation of it can appear within the depths above, and its bounded
+result checks nothing beyond the counter.
+
+The random run of the harness (``make formal-sim``) was not run on this
+release. On the RTL of commit d7e4256 it passed ten seeds of 20,000 cycles
+with all fifteen invariants checked in every cycle, with 1,248 to 1,298
+fabric requests and 221 to 245 memory writes per seed and a longest retire
+wait of 70 counted cycles.
+
+On the RTL of commit d7e4256, the induction step of single ownership was
+run three times at length 3, each time after adding the invariants that its last counterexample broke.
 The first started with both snoop entries of cache 0 busy on line B, which
 cache 0 held in M, with no snoop of the home open, and the line left the
 tags with no victim entry and no message. That gave i_snoop_open, the line
@@ -616,18 +643,7 @@ registers of the snoop lookup and of the request pipeline (P1 to P3 and the
 P4 tag write) against the MSHR, victim and snoop books. The retire bound
 also needs its wait counter related to the MSHR phases and to every cycle
 an MSHR may wait. Single ownership, dirty data once and the retire bound
-therefore remain undecided, and ``make formal`` fails.
-
-In an earlier run on the harness that started its checks at the end of the
-walk, the cover job reached an accepted core request (step 6), a core
-response (step 8), a fabric request (step 10) and a grant beat (step 13)
-before its 540 s ran out at step 24. An M grant, a memory write, a queued
-invalidation and dirty snoop data were not reached in that time. An
-earlier and longer run of the same covers reached the queued invalidation
-at step 26. The harness check of the home rules ran without a failure to
-depth 21 in that run. The retire bound counts 133 cycles, so no violation
-of it can appear within the depths above, and its bounded result checks
-nothing beyond the counter.
+therefore remain unproved, and ``make formal`` fails.
 
 The same properties run in simulation as listed below.
 
@@ -1698,7 +1714,8 @@ Target              Runs
 ``make formal``     The induction and pdr jobs of each property of section 6
                     side by side, then the BMC, cover and home-rule jobs,
                     outside CI, then one result line per property. Fails unless
-                    every property is proved. ``make formal-book`` runs the two
+                    every property is proved. ``make formal-<job>`` runs one
+                    job of ``dv/formal/jl2_fv.sby``. ``make formal-book`` runs the two
                     jobs of section 11.5.1 one after another
 ``make coverage``   The test lists of ``make test`` on coverage builds (line,
                     branch and covergroup points), outside CI. It prints the RTL

@@ -35,12 +35,12 @@ bmc:    mode bmc
 bmc:    depth 40
 deep:   mode bmc
 deep:   depth 100
-deep:   timeout 2700
+deep:   timeout 3600
 home:   timeout 540
 base:   timeout 21600
 cover:  mode cover
-cover:  depth 30
-cover:  timeout 540
+cover:  depth 40
+cover:  timeout 3600
 multiclock off
 
 [engines]

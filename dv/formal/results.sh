@@ -89,22 +89,46 @@ failed_bmc() {
   done
 }
 
-# Deepest depth without a failure over the given jobs, or the failure
+# How a job ended, in words
+ending_of() {
+  case $1 in
+    PASS)    echo "full depth" ;;
+    TIMEOUT) echo "time-out" ;;
+    STOPPED) echo "stopped" ;;
+    *)       echo "$1" ;;
+  esac
+}
+
+# Deepest bound without a failure over the given BMC jobs, or the failure
 check_line() {
-  local name=$1 job s depth=0 best=MISSING
+  local name=$1 job s d depth=-1 best=""
   shift
   for job in "$@"; do
     s=$(status_of "$build/$job")
     [ "$s" = PASS ] || unproved=1
+    [ "$s" = MISSING ] && continue
     if [ "$s" = FAIL ]; then
       printf "%-30s %s\n" "$name" "failed: $(failed_assertion "$build/$job") ($job), trace $(trace_of "$build/$job")"
       return
     fi
-    [ "$s" = MISSING ] && continue
     d=$(bmc_depth "$build/$job")
-    [ "$d" -ge "$depth" ] && { depth=$d; best="$s in $job"; }
+    [ "$d" -gt "$depth" ] && { depth=$d; best="$job, $(ending_of "$s")"; }
   done
-  printf "%-30s %s\n" "$name" "$best, no failure to depth $depth"
+  if [ -z "$best" ]; then
+    printf "%-30s %s\n" "$name" "not run"
+  else
+    printf "%-30s %s\n" "$name" "bounded at depth $depth from reset ($best)"
+  fi
+}
+
+# The first BMC job of every assertion that covers the base case to the given depth
+base_case() {
+  local bmc
+  for bmc in base_bmc all_bmc; do
+    [ -d "$build/$bmc" ] || continue
+    [ "$(status_of "$build/$bmc")" = FAIL ] && continue
+    [ "$(bmc_depth "$build/$bmc")" -ge "$1" ] && { echo $bmc; return; }
+  done
 }
 
 unproved=0
@@ -123,10 +147,9 @@ for p in $properties; do
   grep -q "returned pass for induction" "$step/logfile.txt" 2> /dev/null && step_pass=1
   if [ "$s_ind" = PASS ]; then
     result="proved (k-induction, depth $(option_of "$ind" depth), $(seconds_of "$ind") s)"
-  elif [ $step_pass -eq 1 ] && [ "$(status_of "$build/base_bmc")" != FAIL ] &&
-    [ "$(base_depth "$build/base_bmc")" -ge "$(option_of "$step" depth)" ]; then
-    # Induction step alone, base case from the BMC of every assertion
-    result="proved (k-induction, depth $(option_of "$step" depth), step $(seconds_of "$step") s, base case in base_bmc)"
+  elif [ $step_pass -eq 1 ] && base=$(base_case "$(option_of "$step" depth)") && [ -n "$base" ]; then
+    # Induction step alone, base case from a BMC of every assertion
+    result="proved (k-induction, depth $(option_of "$step" depth), step $(seconds_of "$step") s, base case in $base)"
   elif [ "$s_pdr" = PASS ]; then
     result="proved (abc pdr, $(seconds_of "$pdr") s)"
   elif [ "$s_ind" = FAIL ] && [ $base_fail -eq 1 ]; then
@@ -145,10 +168,13 @@ for p in $properties; do
   else
     # The deepest of the induction's base case and the BMC jobs from reset
     depth=$(base_depth "$ind")
+    from="${p}_ind"
     for bmc in base_bmc open_bmc all_bmc; do
       [ "$bmc" = open_bmc ] && [ "$p" = queued ] && continue
+      s_bmc=$(status_of "$build/$bmc")
+      [ "$s_bmc" = MISSING ] || [ "$s_bmc" = FAIL ] && continue
       d_bmc=$(bmc_depth "$build/$bmc")
-      [ "$(status_of "$build/$bmc")" != FAIL ] && [ "$d_bmc" -gt "$depth" ] && depth=$d_bmc
+      [ "$d_bmc" -gt "$depth" ] && { depth=$d_bmc; from="$bmc, $(ending_of "$s_bmc")"; }
     done
     why=$(failed_assertion "$ind")
     engine="induction $s_ind"
@@ -158,7 +184,7 @@ for p in $properties; do
       engine="induction step $([ -n "$why" ] && echo FAIL || status_of "$step")"
     fi
     [ "$s_pdr" = MISSING ] && s_pdr="not run"
-    result="not proved, bounded at depth $depth from reset ($engine${why:+ at $why}, pdr $s_pdr)"
+    result="not proved, bounded at depth $depth from reset ($from), $engine${why:+ at $why}, pdr $s_pdr"
     unproved=1
   fi
   printf "%-30s %s\n" "${title[$p]}" "$result"
@@ -168,15 +194,25 @@ done
 check_line "harness invariants" base_bmc all_bmc
 
 # Harness checks: every cover reached, no home rule broken
-s=$(status_of "$build/reach")
+reach=$build/reach
+s=$(status_of "$reach")
 [ "$s" = PASS ] || unproved=1
+covers=$(grep -o "c_[a-z_]* *: *cover" "$(dirname "$0")/jl2_fv_top.sv" | awk '{print $1}')
 reached=$(grep -o "Reached cover statement in step [0-9]* at jl2_fv_top: [a-z_]*" \
-  "$build/reach/logfile.txt" 2> /dev/null | awk '{printf "%s%s (step %s)", sep, $NF, $6; sep = ", "}')
-# Steps searched before the run ended, for the covers not reached
-searched=$(grep -o "Checking cover reachability in step [0-9]*" "$build/reach/logfile.txt" 2> /dev/null |
+  "$reach/logfile.txt" 2> /dev/null | awk '{print $NF, $6}')
+missed=$(for c in $covers; do echo "$reached" | grep -q "^$c " || echo $c; done)
+# Steps searched before the run ended
+searched=$(grep -o "Checking cover reachability in step [0-9]*" "$reach/logfile.txt" 2> /dev/null |
   awk '{n = $NF} END {print (n == "" ? 0 : n)}')
-printf "%-30s %s\n" "harness covers" \
-  "$([ "$s" = PASS ] && echo "all reached" || echo "$s, others not reached to depth $searched"), reached: ${reached:-none}"
+if [ "$s" = MISSING ]; then
+  cover_line="not run"
+elif [ "$s" = PASS ]; then
+  cover_line="all $(echo $covers | wc -w) reached"
+else
+  cover_line="$(echo "$reached" | grep -c .) of $(echo $covers | wc -w) reached in $searched steps (reach, $(ending_of "$s")), not reached: $(echo $missed | sed 's/ /, /g')"
+fi
+printf "%-30s %s\n" "harness covers" "$cover_line"
+[ -n "$reached" ] && echo "$reached" | awk '{printf "%-30s %s (step %s)\n", "", $1, $2}'
 check_line "harness home rules" home_bmc all_bmc
 
 if [ $unproved -ne 0 ]; then
