@@ -536,17 +536,21 @@ together from reset to depth 40, ``open_bmc`` and ``all_bmc`` follow, and
 the cover and home-rule jobs run.
 ``dv/formal/results.sh`` prints one line per property: proved with its
 engine, depth and time, failed with the failing assertion and its trace, or
-undecided with the deepest depth to which no failure exists. An undecided
-property fails the target. The jobs ``own_step``, ``dirty_step`` and
+not proved and bounded at the deepest depth to which no failure exists. A
+job that did not run is printed as not run. An unproved property, a harness
+check that did not reach its full depth and a missing job each fail the
+target. The jobs ``own_step``, ``dirty_step`` and
 ``retire_step`` run the induction step alone at length 3 and write its
 counterexample. ``open_pdr`` runs pdr on single ownership, dirty data and
 the retire bound in one process, each decided on its own (``abc
 --keep-going pdr``), for a host with few free solver slots. The job
 ``queued_step`` runs the induction step of queued silence alone at length
-6. Two BMC jobs run on abc bmc3 to depth 100 within 2,700 s, because the
+6. Two BMC jobs run on abc bmc3 to depth 100 within 3,600 s, because the
 smtbmc runs slow down sharply past step 20: ``open_bmc`` checks single
 ownership, dirty data and the retire bound, and ``all_bmc`` checks every
-assertion and invariant, as ``base_bmc`` does. Every job can be run alone
+assertion and invariant, as ``base_bmc`` does. The cover job ``reach``
+searches to depth 40 within 3,600 s, and ``home_bmc`` checks the home rules
+alone to depth 40 within 540 s. Every job can be run alone
 with ``make formal-<job>``, after which ``dv/formal/results.sh build/formal``
 prints the summary. For a property that is not proved, it reports the
 deepest depth reached by any BMC job and by the base case of its induction.
@@ -567,61 +571,65 @@ while a failure trace would have to be checked against the RTL. The
 smtbmc jobs are read without this step.
 
 The results below were measured on the RTL of commit ee65a8f, the release
-with the register cut of ``jl2_req_pipe``. The harness read this RTL
-unchanged, and every internal signal of the table above was found. The jobs
-ran at load averages of about 15 on the 8-core host, each under ``nice -n
-5``, with at most two solver processes at once. The target was not run in
-one pass. Each job was started with its own ``make formal-<job>`` target and
-the summary was printed by ``dv/formal/results.sh``. The induction and pdr
-jobs of the four properties, ``open_pdr`` and the step jobs of single
-ownership, dirty data and the retire bound were not run, because no new
-harness invariant was ready, so no new induction was attempted for those
-three. ``base_bmc`` was stopped by hand during step 23, to free its solver
-slot for ``all_bmc``.
+with the register cut of ``jl2_req_pipe``. The RTL of ``jl2_top`` has not
+changed since. The harness read this RTL unchanged, and every internal
+signal of the table above was found. The target was not run in one pass.
+Each job was started with its own ``make formal-<job>`` target, bound by
+``taskset`` to six of the eight cores, with at most three solver processes
+at once, and the summary was printed by ``dv/formal/results.sh``. Other
+work kept the host at load averages of 27 to 30, so the bmc3 processes of
+``open_bmc`` and ``all_bmc`` had only 15 and 12 minutes of CPU time in
+their hour. The induction and pdr jobs of the four properties,
+``open_pdr``, ``base_bmc`` and the step jobs of single ownership, dirty
+data and the retire bound were not run. No new harness invariant was ready,
+so no new induction was attempted for those three.
 
 The results of the four properties are listed below.
 
 ================ =============================================================
 Property         Result
 ================ =============================================================
-Single ownership Not proved. Bounded at depth @OPEN@ from reset (``open_bmc``)
-Dirty data once  Not proved. Bounded at depth @OPEN@ from reset (``open_bmc``)
+Single ownership Not proved. Bounded at depth 27 from reset (``open_bmc``)
+Dirty data once  Not proved. Bounded at depth 27 from reset (``open_bmc``)
 Queued silence   Proved by k-induction at depth 6. The step (``queued_step``)
-                 passes in 38 s and already closes at length 3. The base case
-                 comes from ``base_bmc`` (23 steps) and ``all_bmc``
-Retire bound     Not proved. Bounded at depth @OPEN@ from reset (``open_bmc``)
+                 passes in 132 s and already closes at length 3. The base case
+                 comes from ``all_bmc`` (25 steps)
+Retire bound     Not proved. Bounded at depth 27 from reset (``open_bmc``)
 ================ =============================================================
 
-The jobs that ran are listed below. Memory is the peak of the summed
-resident size of all processes of a job, sampled every 15 s.
+The jobs that ran are listed below. Wall time includes the export of the
+model by Yosys (81 s of the 132 s of ``queued_step``).
 
-=============== ================== ========================= ======= ======== =======
-Job             Engine             Result                    Depth   Wall     Memory
-=============== ================== ========================= ======= ======== =======
-``queued_step`` smtbmc yices,      Induction step passes     6       38 s     0.3 GB
+=============== ================== ========================= ======= ========
+Job             Engine             Result                    Depth   Wall
+=============== ================== ========================= ======= ========
+``queued_step`` smtbmc yices,      Induction step passes     6       132 s
                 induction only
-``base_bmc``    smtbmc yices       Stopped, no failure       23      1,486 s  1.1 GB
-``open_bmc``    abc bmc3           @OPENRES@                 @OPEN@  @OPENT@  @OPENM@
-``all_bmc``     abc bmc3           @ALLRES@                  @ALL@   @ALLT@   @ALLM@
-``home_bmc``    smtbmc yices       Time-out at 540 s,        22      542 s    0.9 GB
+``open_bmc``    abc bmc3           Time-out at 3,600 s,      27      3,601 s
                                    no failure
-``reach``       smtbmc yices,      Time-out at 540 s, six    27      541 s    1.8 GB
-                cover              of nine covers reached
-=============== ================== ========================= ======= ======== =======
+``all_bmc``     abc bmc3           Time-out at 3,600 s,      25      3,601 s
+                                   no failure
+``home_bmc``    smtbmc yices       Time-out at 540 s,        18      541 s
+                                   no failure
+``reach``       smtbmc yices,      Time-out at 3,600 s,      31      3,601 s
+                cover              seven of nine reached
+=============== ================== ========================= ======= ========
 
 The cover job reached a ready core port and an accepted core request (step
 6), a core response (step 8), a fabric request (step 10), a grant beat
-(step 13) and a queued invalidation (step 26). An M grant to cache 1, a
-memory write and dirty snoop data were not reached in 27 steps. Note that
-the bounded traces may therefore hold no dirty line at all. The retire bound counts 133 cycles,
-so no violation of it can appear within the depths above, and its bounded
-result checks nothing beyond the counter.
+(step 13), a queued invalidation (step 26) and dirty snoop data (step 27).
+An M grant to cache 1 and a memory write were not reached in 31 steps.
+Note that dirty snoop data appears first one step past the bound of
+``open_bmc``, so the bounded results check very little traffic of dirty
+lines. The retire bound counts 133 cycles, so no violation of it can appear
+within the depths above, and its bounded result checks nothing beyond the
+counter.
 
-The random run of the harness (``make formal-sim``) was not run on this
-release. On the RTL of commit d7e4256 it passed ten seeds of 20,000 cycles
-with all fifteen invariants checked in every cycle, with 1,248 to 1,298
-fabric requests and 221 to 245 memory writes per seed and a longest retire
-wait of 70 counted cycles.
+The random run of the harness (``make formal-sim``, ten seeds of 20,000
+cycles) passed every seed on this release, with the four properties, the
+home rules and all fifteen invariants checked in every cycle. Each seed made
+1,210 to 1,274 fabric requests and 222 to 251 memory writes, and the longest
+retire wait was 70 counted cycles.
 
 On the RTL of commit d7e4256, the induction step of single ownership was
 run three times at length 3, each time after adding the invariants that its last counterexample broke.

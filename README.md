@@ -179,7 +179,7 @@ Other runs, each with its target:
 |---|---|
 | `make test` | 234 runs on nine builds: 233 passed, 1 failed (`tiny/rand_2c +IQ_LOAD`, listed), in `.ci/run` of 75c7e38 on two cores |
 | `make model` | four rumur runs pass with no error and no deadlock, on two threads: `protocol_line` (3 caches, 1 line, 3 open at once, 72,964 states, 2 s), `protocol_pair` (2 caches, 2 lines, 2 open, 324,993 states, 13 s), `protocol_three` (3 caches, 2 lines, 1 open, 2 queue entries, 1,127,695 states, 67 s) and `pipeline` (2,941,384 states, 431 s). Every protocol run has split acknowledgements, store at grant and the fence model on. `protocol_three` leaves out two or more transactions open at once, and the pipeline run takes longer than five minutes |
-| `make formal` (jobs run one at a time with `make formal-<job>`) | RTL of ee65a8f. "No message for a queued line" proved by k-induction at depth 6 (`queued_step`, 38 s, base case in `base_bmc`). Single ownership, dirty data once and the MSHR retire bound are not proved, only bounded at depth @OPEN@ from reset (`open_bmc`, abc bmc3, @OPENT@). Harness invariants: no failure to depth @INV@ (@INVJOB@). Home rules: no failure to depth 22 (`home_bmc`, time-out at 540 s). Covers: six of nine reached, the M grant, memory write and dirty snoop data not reached in 27 steps (`reach`, time-out at 540 s). Not run: the induction and pdr jobs of the four properties, the step jobs of the three open properties and `make formal-sim` |
+| `make formal` (each job run alone with `make formal-<job>`, at most three at once) | RTL of ee65a8f. "No message for a queued line" proved by k-induction at depth 6 (`queued_step`, 132 s, base case in `all_bmc`). Single ownership, dirty data once and the MSHR retire bound are not proved, only bounded at depth 27 from reset (`open_bmc`, abc bmc3, time-out at 3,600 s). The harness invariants and home rules are bounded at depth 25 from reset (`all_bmc`, every assertion and invariant, abc bmc3, time-out at 3,600 s), and the home rules alone at depth 18 (`home_bmc`, time-out at 540 s). Seven of the nine covers are reached, and the M grant to cache 1 and the memory write are not reached in 31 steps (`reach`, time-out at 3,600 s). `make formal-sim` passes ten seeds. The induction and pdr jobs of the four properties, `open_pdr`, `base_bmc` and the step jobs of the three open properties were not run |
 | bound SVA | each of the four properties runs as a bound assertion in `make test`, and each was seen failing on a broken copy of this release's RTL, listed in `doc/verification.rst` section 6 |
 | `make formal-book` | the MSHR book invariant of `jl2_req_book` passes k-induction (depth 12) and abc pdr |
 | `make miter` | mutant row 153 proved by reset convergence on this release's RTL (all 1,361 registers equal two cycles after reset, 275 s, `dv/formal/miter/run.sh 153`), formal build only. Row 24, proved the same way before, lost its line to the registered core grant. The target now reads the sources with FORMAL defined, which it needs since the register-file model fills its rows at power-up |
@@ -203,17 +203,18 @@ Other runs, each with its target:
 - SymbiYosys proves one of the four properties on this release's RTL (no
   message for a queued line, k-induction at depth 6). Single ownership,
   dirty data once and the MSHR retire bound are only bounded, with no
-  failure to depth @OPEN@ from reset, and `make formal` fails. Their
+  failure to depth 27 from reset, and `make formal` fails. Their
   induction was not attempted again, because the invariants it lacks (valid
   encodings of the MSHR, victim and snoop entries, the inbound queues of
   `jl2_fabric_in` against the home's phases, the lookup and pipeline stages
   against the books, and the retire counter against the MSHR phases) are
-  not yet written. Within 27 steps the covers reach no M grant to cache 1,
-  no memory write and no dirty snoop data, so the bounded traces may hold
-  no dirty line at all. The retire bound counts 133 cycles, so its bounded
-  result checks nothing beyond the counter. Every BMC run slows down
-  sharply past step 20 (smtbmc needed 25 minutes for 23 steps of
-  `base_bmc`), which is why the deep jobs use abc bmc3.
+  not yet written. Within 31 steps the covers reach no M grant to cache 1
+  and no memory write, and dirty snoop data appears first at step 27, one
+  step past the bound of `open_bmc`, so the bounded runs check very little
+  traffic of dirty lines. The retire bound counts 133 cycles, so its
+  bounded result checks nothing beyond the counter. Every smtbmc run slows
+  down sharply past step 20 (`home_bmc` reached 18 steps in 540 s), which
+  is why the deep jobs use abc bmc3.
 - The pipeline run of `make model` takes 431 s, past the five-minute limit
   of a model run, and has not been cut down.
 - The Murphi run at three caches and two lines (`protocol_three` of
