@@ -92,6 +92,54 @@ ascending or descending line order. A batch of every MSHR's grant gives
 back-to-back fills at the cache, and descending order installs the lines of
 one set in the reverse of their request order.
 
+3.1 System build over the home node
+-----------------------------------
+
+The build ``hnsys`` runs four caches over the RTL home node
+(``jl2_hn_top``) in place of the home model, with the home's sources and
+bound checkers added and ``JL2_HN_SYSTEM`` defined. The wrapper
+``dv/hn/sys/jl2_hn_sys_home.sv`` places a mesh between them and a memory
+model on the home's AXI port. The home has 16 trackers, 4 back-invalidation
+entries and a snoop filter of 8,192 entries in 8 ways. With fewer sets
+every line of a cache set falls into one snoop filter set, and the home
+then back-invalidates before a cache ever evicts, so no test would see a
+Writeback.
+
+The mesh keeps one queue per cache and direction. Inbound messages wait in
+their cache's queue, so each cache's request order is kept, and enter the
+home by round robin under the home's credits. Outbound messages wait under
+their cache's credits. The memory answers after the latency that the test
+sets for the home model and checks every write against the reference
+model's view. Two knobs of the home model act on the mesh as well: a held
+snoop waits in the mesh while the snoops of other lines pass, and a held
+Writeback waits together with the later requests of its line only. Tests
+that steer the home model by its internal commands have a variant for this
+build that makes the same race through the caches. ``sys_snoop_fill_window``,
+for example, moves cache 1's request each round until its snoop reaches
+cache 0 zero to three cycles after the second fill beat.
+
+The system list (``dv/tests/hn_system.list``) runs ``rand_4c`` with reset
+under traffic and ``fence_mp`` on two seeds each, and eleven directed
+system tests. Every run prints the home's SnpShared, SnpInv,
+back-invalidation, UpgradeGrant and WbAck counts, and ``rand_4c`` fails
+when any of them, or the reset, is missing. The runs seen failing on broken
+copies of the wrapper and the home are listed below.
+
+=== ====================================================== ================================== ===============================
+No. Broken copy                                            Failing runs                       Not caught by
+=== ====================================================== ================================== ===============================
+A   The mesh drops the 20th snoop                          fence_mp 1 and 2, sys_upgrade_race, rand_4c 1 and 2 (the line was
+                                                           sys_clean_cross_inv,               cleared by the reset under
+                                                           sys_clean_cross_shared             traffic before the bound)
+A2  The mesh drops the 2,000th snoop                       rand_4c 1 and 2, fence_mp 1 and 2  the directed tests
+B   The mesh turns the 20th SnpInv into a SnpResp I        rand_4c, fence_mp, sys_upgrade_race,
+                                                           sys_clean_cross_inv                the other directed tests
+C   The home grants E to a ReadShared beside sharers       rand_4c 1 and 2                    fence_mp (its shared reads
+    without an owner                                                                          always meet an owner)
+C2  The home grants E after dirty snoop data to a          rand_4c, fence_mp and 8 directed   sys_upgrade_race,
+    ReadShared                                             tests                              sys_store_merge_rs, sys_lr_break
+=== ====================================================== ================================== ===============================
+
 4 Reference model
 =================
 
