@@ -125,20 +125,25 @@ back-invalidation, UpgradeGrant and WbAck counts, and ``rand_4c`` fails
 when any of them, or the reset, is missing. The runs seen failing on broken
 copies of the wrapper and the home are listed below.
 
-=== ====================================================== ================================== ===============================
-No. Broken copy                                            Failing runs                       Not caught by
-=== ====================================================== ================================== ===============================
-A   The mesh drops the 20th snoop                          fence_mp 1 and 2, sys_upgrade_race, rand_4c 1 and 2 (the line was
-                                                           sys_clean_cross_inv,               cleared by the reset under
-                                                           sys_clean_cross_shared             traffic before the bound)
-A2  The mesh drops the 2,000th snoop                       rand_4c 1 and 2, fence_mp 1 and 2  the directed tests
-B   The mesh turns the 20th SnpInv into a SnpResp I        rand_4c, fence_mp, sys_upgrade_race,
-                                                           sys_clean_cross_inv                the other directed tests
-C   The home grants E to a ReadShared beside sharers       rand_4c 1 and 2                    fence_mp (its shared reads
-    without an owner                                                                          always meet an owner)
-C2  The home grants E after dirty snoop data to a          rand_4c, fence_mp and 8 directed   sys_upgrade_race,
-    ReadShared                                             tests                              sys_store_merge_rs, sys_lr_break
-=== ====================================================== ================================== ===============================
+==== ============================== ======================== ============================
+No.  Broken copy                    Failing runs             Not caught by
+==== ============================== ======================== ============================
+A    The mesh drops the 20th snoop  fence_mp 1 and 2,        rand_4c 1 and 2 (the reset
+                                    sys_upgrade_race,        under traffic cleared the
+                                    sys_clean_cross_inv,     line before the bound)
+                                    sys_clean_cross_shared
+A2   The mesh drops the 2,000th   rand_4c 1 and 2,         The directed tests
+     snoop                          fence_mp 1 and 2
+B    The mesh turns the 20th SnpInv rand_4c, fence_mp,       The other directed tests
+     into a SnpResp I               sys_upgrade_race,
+                                    sys_clean_cross_inv
+C    The home grants E to a         rand_4c 1 and 2          fence_mp (its shared reads
+     ReadShared beside sharers                               always meet an owner)
+     without an owner
+C2   The home grants E to a         rand_4c, fence_mp and    sys_upgrade_race,
+     ReadShared after dirty snoop   8 directed tests         sys_store_merge_rs,
+     data                                                    sys_lr_break
+==== ============================== ======================== ============================
 
 4 Reference model
 =================
