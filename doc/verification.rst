@@ -2008,9 +2008,166 @@ state. The merged steps take the same two-cache run from 396,539 states to
 11.2 Coverage
 -------------
 
-``make coverage COV_JOBS=4 COV_CONFIGS="one two small tiny"`` was run on
-the RTL of commit 81c274e, with the figures below. 181 of its 182 runs
-passed, and the other is the listed known failure tiny/rand_2c
+``make coverage`` was started on the RTL of commit bbbed11, whose L2 RTL is
+that of commit ee65a8f (registered core grant), under ``taskset -c 2-7``
+with COV_JOBS=3 and COV_CONFIGS naming the nine L2 builds (one, two, four,
+small, large, sets64, sets4k, tiny and iq1). The build hnsys of
+``dv/tb/configs.list`` was left out, because it is the system test of the
+home node.
+
+Each coverage build compiles its model as one C++ translation unit on one
+job. The six processors allowed were shared with other jobs (load average
+21 to 33), and each compile got about a tenth of a processor, so build one
+took 3,963 s, two 5,543 s and four 6,120 s. The other six builds were held
+back so that these three could finish, and were never compiled. Each of
+the three builds was measured alone by the target as soon as it had
+compiled, with the commands below.
+
+============================================= =========
+Command                                       Wall time
+============================================= =========
+``make coverage COV_JOBS=1 COV_CONFIGS=one``  1,038 s
+``make coverage COV_JOBS=2 COV_CONFIGS=two``  477 s
+``make coverage COV_JOBS=3 COV_CONFIGS=four`` 153 s
+============================================= =========
+
+The three data files (``build/cov/merged.<build>.dat``) were then merged by
+``verilator_coverage --write`` and reported by ``dv/coverage/report.py
+--target 90``, the two steps with which ``dv/coverage/run_coverage.sh``
+merges its builds. The figures are listed below. Every run passed and left
+its data file, and the merged figures meet the 90% target.
+
+============ ============= ============= ============= ======================
+Measure      one           two           four          Merged
+============ ============= ============= ============= ======================
+RTL lines    2,210 (96.8%) 2,218 (97.2%) 2,199 (96.4%) 2,253 of 2,282 (98.7%)
+RTL branches 847 (94.3%)   849 (94.5%)   846 (94.2%)   874 of 898 (97.3%)
+Cover bins   96 of 132     118 of 132    115 of 132    124 of 132
+Runs passed  96 of 96      49 of 49      9 of 9        154 of 154
+============ ============= ============= ============= ======================
+
+The builds small, large, sets64, sets4k, tiny and iq1 were not measured
+on this RTL, so the figures leave out IQ_DEPTH 0 and 1, the smallest and
+largest caches and the two-line build.
+
+No line, branch or bin is waived. The bins that cannot occur by design
+(section 9) stay in the count as missed. What the figures leave out is
+listed below.
+
+================================ =========================================================
+Left out                         Reason
+================================ =========================================================
+``rtl/ram/sim/*.v``              Simulation models of the PDK macros, not product RTL
+Testbench, checkers, covergroups Not RTL. Only ``rtl/*.v`` and ``rtl/ram/*.v`` are counted
+Build hnsys                      System test of the home node, not a build of the L2
+Builds small, large, sets64,     Not compiled in the time of the run
+sets4k, tiny, iq1
+================================ =========================================================
+
+The lines and branches not reached by the three builds are listed below
+with their line numbers in this RTL. Each reason was found by reading the
+RTL at that line. None was proved, and where a group is called reachable
+no test of these builds reaches it.
+
+=============================== ===================================================
+Lines and branches              Reason
+=============================== ===================================================
+``jl2_fabric_if.v`` 497 to 499  An inbound overflow in the same cycle as a pending
+                                credit-overflow report. Reachable, no test raises
+                                both at once
+``jl2_fabric_in.v`` 290         The line of an overflow on the snoop link.
+                                ``err_ovf`` overflows the response and data links
+                                only
+``jl2_inv_queue.v`` 169,        A queued line dropped by a silent eviction or by
+``jl2_req_lookup.v`` 167,       an install while its entry is in flight. It needs
+``jl2_req_pipe.v`` 1180         a line evicted while its invalidation is queued.
+                                Reachable, no test
+``jl2_inv_queue.v`` 208 to 211  The arm for IQ_DEPTH 0, which only small has
+``jl2_mshr.v`` 666, 667, 674,   A line lost to a snoop between its UpgradeGrant
+``jl2_mshr_entry.v`` 252        and its install (``lost_err``). Reachable race,
+                                no test
+``jl2_mshr_entry.v`` 303        An UpgradeGrant for a lost line or in a state
+                                other than E or M. ``err_upg_lost`` passed on two
+                                without running this line, and why was not traced
+``jl2_mshr_entry.v`` 329, 330   A CompAck bypassed at the install without the
+                                retire in the same cycle. Not known from reading
+                                whether it can occur
+``jl2_mshr_entry.v`` 360        A second Upgrade after a ReadShared grant whose
+                                line is lost before it is sent, which becomes a
+                                ReadUnique. Reachable race, no test
+``jl2_plru.v`` 127              A test of the constant WAYS > 1, which holds in
+                                every build
+``jl2_replay_q.v`` 302, 303     A request parked on a drain woken by its MSHR's
+                                retire. An MSHR drains its targets before it
+                                retires, so this is a safety path
+``jl2_req_decide.v`` 383 to 389 PREFETCH_W that needs an MSHR, a way or a victim
+                                slot when none is free. Reachable, no test
+``jl2_req_decide.v`` 495 to 498 A drained target that meets an older op of its line
+                                still in the pipe. A narrow window, not reached
+``jl2_req_decide.v`` 518, 519   A new request to the line of an MSHR marked in
+                                error. The error tests do not send one
+``jl2_req_decide.v`` 523, 524,  A new request to the line of an MSHR in its retire
+619 to 622                      cycle. A one-cycle window, not reached
+``jl2_req_decide.v`` 572 to 576 An SC with a valid reservation on a line that is
+                                not E or M. Every event that takes E or M away also
+                                clears the reservation, so it is not expected
+``jl2_req_decide.v`` 584 to 587 CLEAN or INVAL of a writable line while no MSHR
+                                or no victim slot is free. Reachable, no test on
+                                these builds
+``jl2_snoop.v`` 514             A lookup result that is neither a retry, an op
+                                request nor an answer. The three cover every result
+``jl2_victim_buf.v`` 210        SnpShared on a visible victim entry in I. A visible
+                                entry is never in I
+``jl2_victim_buf.v`` 253        An eviction entry allocated in I. The pipe evicts
+                                only valid lines
+=============================== ===================================================
+
+The covergroup bins missed are listed below with their reasons.
+
+============================= ===================================================
+Cover point                   Reason
+============================= ===================================================
+cg_pipe_op apply x E, O, M    Cannot occur by design (section 9)
+cg_pipe_op snp_shared x S     Cannot occur by design (section 9)
+cg_pipe_op apply x I          Reached before on the builds that include small and
+                              tiny, not by one, two or four
+cg_snoop_lookup vb S x SnpInv Reached before on the builds that include small and
+                              tiny, not by one, two or four
+cg_inv_queue full x marked    A full queue with a pending fence mark. The
+                              message-passing runs of iq1, whose queue holds one
+                              entry, were not measured
+cg_error upg_lost             No UPG_LOST error was sampled, although
+                              ``err_upg_lost`` passed on two (see
+                              ``jl2_mshr_entry.v`` 303 above)
+============================= ===================================================
+
+The cover properties of the bound checkers were counted in the same data
+files, with the counts below.
+
+================== ================= ====== ====== ====== ======
+Cover point        Checker           one    two    four   Merged
+================== ================= ====== ====== ====== ======
+c_fence            jl2_core_if_chk   13     8,646  2,231  10,890
+c_full             jl2_core_if_chk   3,844  23,263 0      27,107
+c_hold             jl2_data_ctrl_chk 0      0      0      0
+c_coalesce         jl2_data_ctrl_chk 37     80     407    524
+c_install_blocks   jl2_data_ctrl_chk 5,168  592    1,638  7,398
+c_both_beats_drain jl2_data_ctrl_chk 16     0      0      16
+c_both_beats_merge jl2_data_ctrl_chk 0      0      0      0
+c_hold_push        jl2_req_pipe_chk  0      0      0      0
+c_install_write    jl2_req_pipe_chk  22,130 35,488 33,870 91,488
+c_irq              jl2_regs_chk      684    304    0      988
+================== ================= ====== ====== ====== ======
+
+No run of the three builds reached c_hold, c_hold_push or
+c_both_beats_merge. The write buffer never raised ``wb_hold``, so no push
+could meet it. The cause was not looked into in this run. The report of
+``make coverage`` counts covergroup bins only, so these properties were
+not counted in the earlier figures either.
+
+``make coverage COV_JOBS=4 COV_CONFIGS="one two small tiny"`` was run
+before, on the RTL of commit 81c274e, with the figures below. 181 of its
+182 runs passed, and the other is the listed known failure tiny/rand_2c
 ``+IQ_LOAD``. The builds four, large, sets64, sets4k and iq1 were not
 measured. An earlier start on all nine builds under a load average of 20
 to 35 was stopped before any coverage build had compiled.
@@ -2024,100 +2181,6 @@ RTL branches   817 (94.1%)   819 (94.4%)   802 (92.4%)   816 (93.6%)   856 of 87
                                                                        (98.2%)
 Cover points   96 of 132     116 of 132    110 of 129    116 of 132    127 of 132
 ============== ============= ============= ============= ============= ==============
-
-The figures of commit 35d1fae follow, with the reasons for the lines not
-reached, which were read from that RTL and were not reread for this one.
-
-``make coverage COV_JOBS=2 COV_CONFIGS="one two small tiny"`` was run on the
-RTL of commit 35d1fae, after the snoop lookup covergroup had been bound to
-``jl2_snoop_lookup``. It had been bound to ``jl2_snoop``, which no longer
-holds the lookup signals, so Verilator had connected it to undriven
-implicit nets and its earlier figures were meaningless. The builds four,
-large, sets64, sets4k and iq1 were left out to fit the coverage builds into
-the time on the loaded host. The run covered 147 runs of the test lists, of
-which 141 passed and six failed, all six listed in
-``dv/tests/known_failures.txt``. Four of the failures (fence_mp_nofence on
-two and small, fence_mp seed 2 on two) stop on an assertion and leave no
-coverage data, so they are named by the script and left out of the
-figures.
-
-============== ===================== ======== =========
-Measure        Covered               Figure   Target
-============== ===================== ======== =========
-RTL lines      2,203 of 2,224        99.1%    90%
-RTL branches   812 of 830            97.8%    90%
-Cover points   126 of 132 bins hit
-============== ===================== ======== =========
-
-An earlier run of the same target on the builds one, two, four, small and
-large (157 runs, with the snoop covergroup still unbound) reached 98.9% of
-lines and 97.3% of branches. It reached no RTL line or branch that the run
-above missed.
-
-The lines and branches not reached are listed below with line numbers of
-commit 35d1fae. Each reason was found by reading the RTL at that line. None
-was proved, and where a group is called reachable no test reaches it yet.
-
-=================================== ==================================================
-Lines and branches                  Reason
-=================================== ==================================================
-``jl2_fabric_if.v`` 490 to 492      An inbound overflow in the same cycle as a pending
-                                    credit-overflow report. Reachable, no test raises
-                                    both at once
-``jl2_fabric_in.v`` 275             ERR_ADDR of an overflow on the snoop link.
-                                    ``err_ovf`` overflows the response and data links
-                                    only
-``jl2_inv_queue.v`` 166 to 169,     A queued line dropped by an install or by a silent
-``jl2_req_lookup.v`` 161,           eviction. It needs a line evicted while its
-``jl2_req_pipe.v`` 1083             invalidation is queued and installed again before
-                                    the entry applies. Reachable, no test
-``jl2_mshr.v`` 611, 639, 640, 647,  UPG_LOST. The home model never grants an Upgrade to
-``jl2_mshr_entry.v`` 199, 254       a cache it has invalidated. ``err_upg_lost`` was
-                                    added after the run
-``jl2_mshr_entry.v`` 305            An Upgrade from O granted E. The home model grants
-                                    M, and the specification allows either
-``jl2_mshr_entry.v`` 331, 332       A CompAck bypassed at the install without the
-                                    retire in the same cycle. Not known from reading
-                                    whether it can occur
-``jl2_mshr_entry.v`` 362            A second Upgrade after a ReadShared grant whose
-                                    line is lost before it is sent, which becomes a
-                                    ReadUnique. Reachable race, no test
-``jl2_plru.v`` 127                  A test of the constant WAYS > 1, which holds in
-                                    every build
-``jl2_replay_q.v`` 270, 271         A request parked on a drain woken by its MSHR's
-                                    retire. An MSHR drains its targets before it
-                                    retires, so this is a safety path
-``jl2_req_decide.v`` 397            PREFETCH_W when every way of its set is reserved by
-                                    open MSHRs. Reachable, no test
-``jl2_req_decide.v`` 506 to 509     A drained target that meets an older op of its line
-                                    still in the pipe. A narrow window, not reached
-``jl2_req_decide.v`` 534, 535,      A new request to the line of an MSHR in its retire
-630 to 633                          cycle. A one-cycle window, not reached
-``jl2_req_decide.v`` 583 to 587     An SC with a valid reservation on a line that is
-                                    not E or M. Every event that takes E or M away also
-                                    clears the reservation, so it is not expected
-``jl2_snoop.v`` 444                 A lookup result that is neither a retry, an op
-                                    request nor an answer. The three cover every result
-``jl2_victim_buf.v`` 214            SnpShared on a visible victim entry in I. A visible
-                                    entry is never in I
-``jl2_victim_buf.v`` 257            An eviction entry allocated in I. The pipe evicts
-                                    only valid lines
-=================================== ==================================================
-
-The cover points missed are listed below with their reasons.
-
-===================================== =====================================================
-Cover point                           Reason
-===================================== =====================================================
-cg_pipe_op apply x E, O, M            Cannot occur by design (section 9)
-cg_pipe_op snp_shared x S             Cannot occur by design (section 9)
-cg_error upg_lost                     No test in the run raised UPG_LOST. The test
-                                      err_upg_lost, which injects it, was added after the
-                                      run
-cg_inv_queue full x marked            A full queue with a marked entry needs the fence tests
-                                      of several caches. Those on two and small are known
-                                      failures that leave no data, and iq1 was not built
-===================================== =====================================================
 
 11.3 Parameter range
 --------------------
@@ -2173,6 +2236,65 @@ every time.
 
 11.4 Regression
 ---------------
+
+``make regress`` was run on the RTL of commit bbbed11, whose L2 RTL is that
+of commit ee65a8f (registered core grant), under ``taskset -c 2-7`` with
+REGRESS_JOBS=3 and the 3,600 s limit per run. The 38 runs left without a
+result by the attempt on commit 75c7e38 (listed further below) were given
+first as REGRESS_LIST, a list of their own that holds the ``+IQ_LOAD``
+lines ahead of the fence lines. The six processors allowed were shared
+with other jobs (load average 23 to 33), and each compile job got a tenth
+to a quarter of a processor. The C++ of the three builds that
+finished took the wall and processor times below.
+
+====== ============ ==============
+Build  C++ wall     C++ processor
+====== ============ ==============
+iq1    3,296 s      304 s
+sets4k 3,162 s      292 s
+sets64 3,770 s      485 s
+====== ============ ==============
+
+The builds small, tiny and two were held back so that these three could
+finish, and the nine ``+IQ_LOAD`` runs of iq1, sets4k and sets64 were then
+run by ``make regress`` with a list of those three lines (920 s wall). A
+``make regress`` of the other 144 runs, started when the first one ended,
+compiled parts of four and large for about 20 minutes beside these runs
+and was stopped before any of its runs. The results of the 38 runs are
+listed below.
+
+================== ================================= ======= ====== ====== =======
+Build              Test                              Seeds   Passed Failed Not run
+================== ================================= ======= ====== ====== =======
+sets64             rand_4c ``+IQ_LOAD``              101-103 3      0      0
+sets4k             rand_2c ``+IQ_LOAD``              101-103 3      0      0
+iq1                rand_2c ``+IQ_LOAD``              101-103 3      0      0
+two                rand_2c ``+IQ_LOAD +OPS=3000``    101-105 0      0      5
+tiny               rand_2c ``+IQ_LOAD``              101-103 0      0      3
+iq1, small, sets4k fence_mp ``+ITERS=10000``         101-103 0      0      9
+iq1, small, sets4k fence_mp_nofence ``+ITERS=10000`` 101-103 0      0      9
+two                fence_mp_nofence ``+ITERS=10000`` 103-105 0      0      3
+================== ================================= ======= ====== ====== =======
+
+Every run that was made allowed no stale read beyond the queued windows
+and filled the invalidation queue of each cache. The sets64 runs peaked
+at 1 of 1 entries with 0 stale reads in about 5,200 queued windows each
+(46 to 51 s of processor time), the iq1 runs at 1 of 1 with 0 stale reads
+(8.5 s), and the sets4k runs at 4 of 4 with 13 to 15 stale reads allowed
+in about 1,000 windows (11 s).
+
+The builds of two and tiny were started after these runs and were
+stopped unfinished after six minutes, to leave the processors to the
+coverage builds of section 11.2, so their eight ``+IQ_LOAD`` runs were not
+made. The 24 fence runs were not started. Each needs about 500 s of
+processor time (485 s for fence_mp_nofence on two, below), which at a
+tenth of a processor is past the 3,600 s limit of a run. The other 144
+runs of the three lists were not run on this RTL, and their last results
+are those of commit 75c7e38 below. No run failed, so nothing was added to
+``dv/tests/known_failures.txt``.
+
+The earlier runs below were made on the RTL before the registered core
+grant.
 
 ``make regress`` was started on the RTL of commit 5b38002 with its three
 lists, ``dv/tests/fence_long.list`` among them, 182 runs on eight builds.
