@@ -2288,10 +2288,24 @@ stopped unfinished after six minutes, to leave the processors to the
 coverage builds of section 11.2, so their eight ``+IQ_LOAD`` runs were not
 made. The 24 fence runs were not started. Each needs about 500 s of
 processor time (485 s for fence_mp_nofence on two, below), which at a
-tenth of a processor is past the 3,600 s limit of a run. The other 144
-runs of the three lists were not run on this RTL, and their last results
-are those of commit 75c7e38 below. No run failed, so nothing was added to
-``dv/tests/known_failures.txt``.
+tenth of a processor is past the 3,600 s limit of a run.
+
+Of the other 144 runs, 30 runs of ``dv/tests/rand_long.list`` on the
+three builds that had compiled were then run by ``make regress`` with a
+list of their lines (630 s wall), with the results below. sets64 was
+given its first five seeds of 15, so that the run would end in time.
+
+====== ===================== ======= ====== ====== ==============
+Build  Test                  Seeds   Passed Failed Processor time
+====== ===================== ======= ====== ====== ==============
+iq1    rand_2c ``+OPS=3000`` 101-105 5      0      12 to 14 s
+sets4k rand_2c ``+OPS=3000`` 101-120 20     0      12 to 17 s
+sets64 rand_4c ``+OPS=3000`` 101-105 5      0      38 to 42 s
+====== ===================== ======= ====== ====== ==============
+
+The other 114 runs of the three lists were not run on this RTL, and their
+last results are those of commit 75c7e38 below. No run failed, so nothing
+was added to ``dv/tests/known_failures.txt``.
 
 The earlier runs below were made on the RTL before the registered core
 grant.
