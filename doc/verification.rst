@@ -778,6 +778,12 @@ jl2_retire_chk     jl2_top        The MSHR retire bound of the interface specifi
                                   (section 6.2), also read by the formal harness
 ================== ============== ==========================================================
 
+A reset clears the records of jl2_top_chk, so a request that is stuck when
+the random tests reset under traffic never reaches the 20,000-cycle
+watchdog. When reset is asserted, a core request, fabric transaction or
+snoop that has been open for more than 2,000 cycles fails the run. Passing
+runs reach 165 cycles at a reset, and 363 for the snoop that err_ovf drops.
+
 8 Tests
 =======
 

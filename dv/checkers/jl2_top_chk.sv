@@ -12,7 +12,13 @@ module jl2_top_chk #(
     // (9 * MSHRS) + target wait (replay depth), plus the two link registers
     // and the response buffer refill after backpressure.
     parameter int RETIRE_BOUND = 6 + 3 + 2 * `JL2_REPLAY_DEPTH + 9 * MSHRS + 2 + `JL2_RSPQ_DEPTH,
-    parameter int WATCHDOG     = 20000
+    parameter int WATCHDOG     = 20000,
+    // A reset under traffic clears the records before the watchdog can
+    // fire, so anything open at a reset must be younger than this. Passing
+    // runs reach 165 cycles here (363 for the snoop err_ovf drops), and a
+    // message lost in the first 1,000 cycles of the random tests is older
+    // than 2,000 at their reset.
+    parameter int RESET_WAIT   = 2000
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -304,14 +310,69 @@ module jl2_top_chk #(
     own_dirty.delete(line);
   endfunction
 
+  // Waits cut short by a reset
+  bit rst_n_prev;
+
+  function automatic void check_reset_waits();
+    longint oldest[3];
+    int     opens;
+    opens  = 0;
+    oldest = '{0, 0, 0};
+
+    for (int i = 0; i < 64; i++)
+    if (id_open_reg[i]) begin
+      opens++;
+      if (cycle - id_since[i] > oldest[0]) oldest[0] = cycle - id_since[i];
+      if (cycle - id_since[i] > longint'(RESET_WAIT))
+        fail($sformatf(
+             "reset with core request id %0d op %0d line 0x%0h open for %0d cycles, bound %0d",
+             i,
+             id_op[i],
+             id_line[i],
+             cycle - id_since[i],
+             RESET_WAIT
+             ));
+    end
+
+    for (int t = 0; t < TXNS; t++)
+    if (txn_phase[t] != TXN_IDLE) begin
+      opens++;
+      if (cycle - txn_since[t] > oldest[1]) oldest[1] = cycle - txn_since[t];
+      if (cycle - txn_since[t] > longint'(RESET_WAIT))
+        fail($sformatf(
+             "reset with fabric txn %0d line 0x%0h open for %0d cycles, bound %0d",
+             t,
+             txn_line[t],
+             cycle - txn_since[t],
+             RESET_WAIT
+             ));
+    end
+
+    for (int s = 0; s < 256; s++)
+    if (snp_open[s]) begin
+      opens++;
+      if (cycle - snp_since[s] > oldest[2]) oldest[2] = cycle - snp_since[s];
+      if (cycle - snp_since[s] > longint'(RESET_WAIT))
+        fail($sformatf(
+             "reset with snoop id %0d open for %0d cycles, bound %0d", s, cycle - snp_since[s],
+             RESET_WAIT));
+    end
+
+    if (opens > 0)
+      $display("%m cycle %0d: reset with %0d open, oldest request %0d, txn %0d, snoop %0d cycles",
+               cycle, opens, oldest[0], oldest[1], oldest[2]);
+  endfunction
+
   initial begin
     retire_max = 0;
     fails = 0;
+    rst_n_prev = 1'b0;
   end
 
   // verilator lint_off BLKSEQ  // monitor state is read back within the same cycle
   always @(posedge clk) begin
     if (!rst_n) begin
+      if (rst_n_prev) check_reset_waits();
       for (int t = 0; t < TXNS; t++) txn_phase[t] = TXN_IDLE;
       for (int s = 0; s < 256; s++) snp_open[s] = 1'b0;
       own_token.delete();
@@ -523,6 +584,7 @@ module jl2_top_chk #(
       if (id_open_reg[i] && cycle - id_since[i] == longint'(WATCHDOG))
         fail($sformatf("core request id %0d without response for %0d cycles", i, WATCHDOG));
     end
+    rst_n_prev = rst_n;
   end
   // verilator lint_on BLKSEQ
 
