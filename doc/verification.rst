@@ -128,10 +128,12 @@ copies of the wrapper and the home are listed below.
 ==== ============================== ======================== ============================
 No.  Broken copy                    Failing runs             Not caught by
 ==== ============================== ======================== ============================
-A    The mesh drops the 20th snoop  fence_mp 1 and 2,        rand_4c 1 and 2 (the reset
-                                    sys_upgrade_race,        under traffic cleared the
-                                    sys_clean_cross_inv,     line before the bound)
-                                    sys_clean_cross_shared
+A    The mesh drops the 20th snoop  fence_mp 1 and 2,        Before the reset check of
+                                    sys_upgrade_race,        section 7, rand_4c 1 and 2
+                                    sys_clean_cross_inv,     (the reset under traffic
+                                    sys_clean_cross_shared,  cleared the line before the
+                                    rand_4c 1 and 2 (reset   bound)
+                                    check)
 A2   The mesh drops the 2,000th   rand_4c 1 and 2,         The directed tests
      snoop                          fence_mp 1 and 2
 B    The mesh turns the 20th SnpInv rand_4c, fence_mp,       The other directed tests
