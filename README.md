@@ -186,7 +186,7 @@ Other runs, each with its target:
 | `make coverage` (one, two, four; `COV_CONFIGS`) | RTL of bbbed11: 98.7% of RTL lines (2,253 of 2,282), 97.3% of branches (874 of 898), 124 of 132 covergroup bins, from the data of `make coverage COV_CONFIGS=one`, `COV_CONFIGS=two` and `COV_CONFIGS=four` merged by `verilator_coverage` and `dv/coverage/report.py`; each build alone 96.4% to 97.2% of lines and 94.2% to 94.5% of branches. 154 of 154 runs passed. The coverage builds small, large, sets64, sets4k, tiny and iq1 were not compiled in the time on the shared host and were not measured, and hnsys (home node system test) is left out. The cover properties c_hold, c_hold_push and c_both_beats_merge were not reached. Reasons and exclusions in `doc/verification.rst` section 11.2. Previous figures on one, two, small and tiny (RTL of 81c274e): 98.9%, 98.2%, 127 of 132 |
 | `make regress` (rand, maint and fence lists) | RTL of bbbed11, run on the 38 runs left unfinished on 75c7e38 (`REGRESS_LIST`, `REGRESS_JOBS=3`): the nine `+IQ_LOAD` runs of iq1, sets4k and sets64 passed, 0 failed. The other 29 of them (24 fence runs at 10,000 iterations, the `+IQ_LOAD` runs of two and tiny) were not run, because their builds and runs did not fit in the time on the shared host. Of the other 144 runs, the 30 `rand_long` runs of iq1 (101 to 105), sets4k (101 to 120) and sets64 (101 to 105) passed, 0 failed, and the remaining 114 were not run on this RTL. On the RTL of 75c7e38 those 144 all passed, and in the previous release 117 runs passed (f87da75, fence list not run). See `doc/verification.rst` section 11.4 |
 | `make eqy` | the planted control is found different; the earlier results for rows 24 and 26 were false passes of eqy's sat strategy and are withdrawn (the target now uses the sby strategy); row 26 differs in four of five builds |
-| `make gls` | reset and read tests passed on the layout netlist of the RTL of 5b38002 (`make synth-layout`, 122,873 cells): read compares 32 beats of 8 lines, reset finds no unknown control output in 2,265 cycles. The RTL has not changed since, only the simulation model of the register file |
+| `make gls` | reset and read tests passed on the layout netlist of this release's RTL, with the registered core grant (`make synth-layout` then `make gls`, 123,002 cells): read compares 32 beats of 8 lines, 8 requests and 8 CompAcks, no wrong beat; reset finds no unknown control output in 2,265 cycles and reads 18 registers right |
 | `make miter-plru` | mutant row 26 proved unobservable on `jl2_plru` alone by abc pdr at 4 sets of 4 ways, 8 of 8 and 16 of 4, under an assumption argued in `doc/verification.rst` and not proved; the 128-set layout size was undecided after 20 minutes at frame 133 |
 | `make mutants` | 76 deliberate test bugs: 65 recorded killed, 2 survived (26, 47), 1 proved equivalent (153), 8 lost their lines (3, 11, 14, 23, 24, 39, 40, 97). The last whole run was release 1.0's (`.ci/run` of aa86204, every live row as recorded). Release 1.1's new rows were run one by one with `dv/mutants/run.sh`: 110, 112, 120, 130, 131 and 152 killed, 141 survived. In this release rows 17, 25, 30, 34, 41, 45, 50, 53, 55, 61, 81 and 90 were run again with `dv/mutants/run.sh` and gave their recorded result, and row 96 is killed by `large/snoop_bound +UPGRADE_STORM` (`dv/mutants/run.sh 96`; 34 cycles against 20 when run on past the checker). The test column now takes a seed (`config/test/seed`) and plusargs. On the RTL with the registered core grant, `dv/mutants/run.sh 141 92 154 155` killed 92 (`two/maint_pinned_miss`), 154 (`load_hit`) and 155 (`hit_rate`), and `dv/mutants/run.sh 141` killed 141 (`tiny/rand_2c/3`). Rows 11 and 24 lost their lines in that change |
 
