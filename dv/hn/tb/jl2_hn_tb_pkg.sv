@@ -555,6 +555,7 @@ package jl2_hn_tb_pkg;
     int snoop_delay_min = 0;
     int snoop_delay_max = 2;
     int writeback_hold;
+    bit ack_hold[line_t];
 
     // Tags, data and replacement order
     int state[line_t];
@@ -586,6 +587,7 @@ package jl2_hn_tb_pkg;
     bit check_window = 1;
 
     longint snoops_seen;
+    longint victim_snoops;
 
     function new(int node, jl2_hn_mesh mesh);
       this.node = node;
@@ -603,6 +605,7 @@ package jl2_hn_tb_pkg;
       foreach (victim[i]) victim[i].used = 0;
       ec_live.delete();
       ec_moot.delete();
+      ack_hold.delete();
       snoops.delete();
       cmds.delete();
       random_on = 0;
@@ -635,6 +638,15 @@ package jl2_hn_tb_pkg;
     // Holds Writeback data back after the WbAck
     function void set_writeback_hold(int cycles);
       writeback_hold = cycles;
+    endfunction
+
+    // CompAck of a line sent only after release_ack
+    function void hold_ack(line_t line);
+      ack_hold[line] = 1;
+    endfunction
+
+    function void release_ack(line_t line);
+      ack_hold.delete(line);
     endfunction
 
     function void set_capacity(int lines);
@@ -1114,6 +1126,7 @@ package jl2_hn_tb_pkg;
       if (v >= 0) begin
         s = victim[v].state;
         if (s == ST_M || s == ST_O) begin
+          victim_snoops++;
           send_rsp(CRSP_SNPRESP, m.txn, m.line, m.op == SNP_INV ? ST_I : ST_O, 1, 1);
           send_data(CDAT_SNP, m.txn, m.line, ST_I, victim[v].data);
           victim[v].state = m.op == SNP_INV ? ST_I : ST_O;
@@ -1156,7 +1169,8 @@ package jl2_hn_tb_pkg;
 
       // CompAck after install
       foreach (mshr[i])
-      if (mshr[i].used && mshr[i].done && mshr[i].ack_at <= cycle) begin
+      if (mshr[i].used && mshr[i].done && mshr[i].ack_at <= cycle &&
+          !ack_hold.exists(mshr[i].line)) begin
         send_rsp(CRSP_COMPACK, i, mshr[i].line, ST_I, 0, 0);
         mshr[i].used = 0;
       end

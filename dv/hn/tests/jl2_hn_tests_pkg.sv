@@ -6,6 +6,13 @@ package jl2_hn_tests_pkg;
   import jl2_hn_ref_pkg::*;
   import jl2_hn_env_pkg::*;
 
+  // Request of the reservation test
+  class contest_req;
+    line_t  line;
+    int     node;
+    ref_req req;
+  endclass
+
   class jl2_hn_tests;
     // ==========================================================================
     // Reset, registers and waiting
@@ -231,7 +238,8 @@ package jl2_hn_tests_pkg;
       env.mesh.send(m);
     endtask
 
-    task automatic raw_rsp(int node, bit op, int txn, line_t line, int state, bit with_data);
+    task automatic raw_rsp(int node, bit op, int txn, line_t line, int state, bit with_data,
+                           bit no_credit = 0);
       msg_t m;
       m.link = L_CRSP;
       m.node = node;
@@ -241,10 +249,12 @@ package jl2_hn_tests_pkg;
       m.state = state;
       m.data = with_data;
       m.dirty = with_data;
+      m.no_credit = no_credit;
       env.mesh.send(m);
     endtask
 
-    task automatic raw_beat(int node, bit kind, int txn, line_t line, int state, bit beat);
+    task automatic raw_beat(int node, bit kind, int txn, line_t line, int state, bit beat,
+                            bit no_credit = 0);
       msg_t m;
       m.link = L_CDAT;
       m.node = node;
@@ -254,6 +264,7 @@ package jl2_hn_tests_pkg;
       m.state = state;
       m.beat = beat;
       m.payload = {8{$urandom()}};
+      m.no_credit = no_credit;
       env.mesh.send(m);
     endtask
 
@@ -700,6 +711,188 @@ package jl2_hn_tests_pkg;
     endtask
 
     // ============================================================================
+    // Reservation
+    // ============================================================================
+    // A waiting request must send its first message within HOLD_BOUND cycles of
+    // the CompAck that frees what it needs. That is two cycles to the free
+    // broadcast, the pipeline model's HOLD_LIMIT of 16 to its H3, and three
+    // from H3 to its first snoop.
+    localparam int HOLD_BOUND = 21;
+    localparam int ROUND_CYCLES = 40;
+    localparam int RELEASE_AT = 8;
+
+    contest_req pending[$];
+    contest_req held[$];
+    contest_req holder;
+    longint released_at;
+    int allowance;
+    longint contest_index;
+    int served_in_order;
+    int worst_wait;
+
+    // Load whose CompAck is held until its release
+    function automatic void contest_send(int node, line_t line);
+      contest_req r = new();
+      if (cache(node).st(line) != ST_I) return;
+      r.line = line;
+      r.node = node;
+      cache(node).hold_ack(line);
+      cache(node).load(line);
+      pending.push_back(r);
+    endfunction
+
+    function automatic bit line_busy(line_t line);
+      line_rec l;
+      if (!env.model.lines.exists(line)) return 0;
+      l = env.model.lines[line];
+      return (l.active != null && !l.active.ended) || (l.binv != null && !l.binv.ended);
+    endfunction
+
+    // Oldest waiting request that is free to allocate
+    function automatic contest_req oldest_pending();
+      contest_req best;
+      foreach (pending[i]) begin
+        if (pending[i].req == null || line_busy(pending[i].line)) continue;
+        if (best == null || pending[i].req.arrival < best.req.arrival) best = pending[i];
+      end
+      return best;
+    endfunction
+
+    // Allocation order, once per cycle
+    function automatic void contest_watch();
+      line_rec l;
+      foreach (pending[i])
+      if (pending[i].req == null && env.model.lines.exists(pending[i].line)) begin
+        l = env.model.lines[pending[i].line];
+        foreach (l.fifo[j]) if (l.fifo[j].src == pending[i].node) pending[i].req = l.fifo[j];
+      end
+
+      for (int i = 0; i < pending.size();) begin
+        contest_req p = pending[i];
+        ref_txn t = p.req == null ? null : env.model.lines[p.line].active;
+        if (t == null || t.req != p.req) begin
+          i++;
+          continue;
+        end
+        if (allowance == 0)
+          fail($sformatf("cache %0d line %0h allocated while nothing it needs was free", p.node,
+                         p.line));
+        else if (holder != null && p != holder && p.req.arrival > holder.req.arrival)
+          fail($sformatf("cache %0d line %0h, arrived in cycle %0d, allocated while cache %0d line %0h, arrived in cycle %0d, held the reservation",
+                         p.node, p.line, p.req.arrival, holder.node, holder.line,
+                         holder.req.arrival));
+        if (allowance > 0) allowance--;
+        if (p == holder) begin
+          served_in_order++;
+          if (cycle - released_at > worst_wait) worst_wait = int'(cycle - released_at);
+          holder = null;
+        end
+        held.push_back(p);
+        pending.delete(i);
+      end
+
+      if (holder != null && cycle - released_at > HOLD_BOUND) begin
+        fail($sformatf("cache %0d line %0h still waits %0d cycles after the CompAck that freed what it needs",
+                       holder.node, holder.line, HOLD_BOUND));
+        holder = null;
+      end
+    endfunction
+
+    // One resource freed per round, by the oldest held CompAck
+    function automatic void release_contest();
+      contest_req h = held.pop_front();
+      holder = oldest_pending();
+      released_at = cycle;
+      allowance = 1;
+      cache(h.node).release_ack(h.line);
+    endfunction
+
+    function automatic line_t next_contest_line(bit one_set, int set);
+      contest_index++;
+      return one_set ? set_line(set, 300 + int'(contest_index)) : ln(20000 + contest_index);
+    endfunction
+
+    // Every tracker, or every way of one set, held by a transaction whose
+    // CompAck is held back. Then rounds of one release each, with younger
+    // requests arriving from four cycles before the CompAck to three after.
+    task automatic contest(string name, bit one_set, int set, int rounds);
+      int n = NCACHES < 8 ? NCACHES : 8;
+      int fill = one_set ? SF_WAYS : TRACKERS;
+      int pool = REQ_DEPTH - 2 < 3 ? REQ_DEPTH - 2 : 3;
+      longint start;
+
+      pending.delete();
+      held.delete();
+      holder = null;
+      served_in_order = 0;
+      worst_wait = 0;
+
+      // Fill
+      allowance = fill;
+      for (int j = 0; j < fill; j++) begin
+        contest_send(j % n, one_set ? set_line(set, 200 + j) : ln(10000 + j));
+        @(tick);
+        contest_watch();
+      end
+      start = cycle;
+      while (pending.size() > 0 && cycle - start < 2000) begin
+        @(tick);
+        contest_watch();
+      end
+      expect_count($sformatf("%s: transactions of the fill", name), held.size(), fill);
+      allowance = 0;
+
+      // Requests that lose
+      for (int j = 0; j < pool; j++) begin
+        contest_send(j % n, next_contest_line(one_set, set));
+        repeat (6) begin
+          @(tick);
+          contest_watch();
+        end
+      end
+      repeat (20) begin
+        @(tick);
+        contest_watch();
+      end
+
+      for (int k = 0; k < rounds; k++) begin
+        int offset = k % 8 - 4;
+        for (int t = 0; t < ROUND_CYCLES; t++) begin
+          @(tick);
+          contest_watch();
+
+          // Younger hit on the line about to be freed
+          if (one_set && t == 0 && k % 2 == 0 && pending.size() + 2 < REQ_DEPTH)
+            contest_send((held[0].node + 1) % n, held[0].line);
+
+          // Younger request arriving around the CompAck
+          if (t == RELEASE_AT + offset && pending.size() + 1 < REQ_DEPTH)
+            contest_send((k + 1) % n, next_contest_line(one_set, set));
+
+          if (t == RELEASE_AT) begin
+            if (pending.size() == 0) fail($sformatf("%s round %0d: no request waits", name, k));
+            release_contest();
+          end
+        end
+      end
+
+      // Drain
+      foreach (held[i]) cache(held[i].node).release_ack(held[i].line);
+      foreach (pending[i]) cache(pending[i].node).release_ack(pending[i].line);
+      holder = null;
+      settle(20000);
+      $display("%s: %0d rounds, %0d served oldest first, worst %0d cycles from CompAck to first message",
+               name, rounds, served_in_order, worst_wait);
+      expect_count($sformatf("%s: rounds served oldest first", name), served_in_order, rounds);
+    endtask
+
+    task automatic review_h3();
+      env.quiet_links();
+      contest("trackers", 0, 0, 24);
+      contest("ways", 1, 40, 24);
+    endtask
+
+    // ============================================================================
     // The L2's directed cases, home side
     // ============================================================================
     task automatic hn_snoop_victim_m();
@@ -717,6 +910,7 @@ package jl2_hn_tests_pkg;
       settle();
       expect_state(1, x, ST_M);
       expect_count("T8 after the crossing", env.model.kind_count[K_WB_DROP], 1);
+      expect_count("SnpInv answered from the victim buffer", cache(0).victim_snoops, 1);
 
       // Back-invalidation meets the victim buffer
       fill_set(7, 0, SF_WAYS, 0, 1);
@@ -726,6 +920,8 @@ package jl2_hn_tests_pkg;
       for (int t = 0; t < SF_WAYS; t++) cache(0).evict(set_line(7, t));
       settle();
       expect_count("memory writes", env.mem.writes_done - writes, SF_WAYS);
+      expect_count("back-invalidations", env.model.kind_count[K_BINV], 1);
+      expect_count("back-invalidation answered from the victim buffer", cache(0).victim_snoops, 2);
     endtask
 
     task automatic hn_snoop_fill_window();
@@ -737,6 +933,8 @@ package jl2_hn_tests_pkg;
       cache(1).store(x);
       settle();
       expect_count("snoops inside the fill window", cache(0).seen("FILL_WINDOW"), 0);
+      expect_count("snoops to the reader after its CompAck", cache(0).snoops_seen, 1);
+      expect_state(0, x, ST_I);
       expect_state(1, x, ST_M);
     endtask
 
@@ -748,6 +946,7 @@ package jl2_hn_tests_pkg;
       cache(0).store(x);
       settle();
       expect_state(0, x, ST_M);
+      expect_state(1, x, ST_I);
       expect_count("T5 transactions", env.model.kind_count[K_UPG], 1);
     endtask
 
@@ -802,11 +1001,15 @@ package jl2_hn_tests_pkg;
       expect_state(0, x, ST_E);
     endtask
 
-    // Request before any credit
+    // Request, response and beat before any credit, one cycle apart
     task automatic err_no_credit();
       line_t x = ln(64);
       reset_home(4);
       raw_req(0, OP_RS, 3, x, 1);
+      @(tick);
+      raw_rsp(1, CRSP_COMPACK, 3, x, ST_I, 0, 1);
+      @(tick);
+      raw_beat(1, CDAT_WB, 3, x, ST_M, 0, 1);
       wait_ready();
       settle();
       cache(0).load(x);
@@ -1242,7 +1445,7 @@ package jl2_hn_tests_pkg;
         "txn_binv_dirty": txn_binv(1);
         "review_h1": review_h1();
         "review_h2": review_h2();
-        "review_h3": random_run(40000, 0);
+        "review_h3": review_h3();
         "review_h4": review_h4();
         "review_h5": review_h5();
         "review_h6": unservable(1, 1);
