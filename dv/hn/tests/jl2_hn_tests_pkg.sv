@@ -329,6 +329,7 @@ package jl2_hn_tests_pkg;
       line_t  x = ln(3);
       line_t  y = ln(4);
       longint writes;
+      longint snoops;
 
       // Owner in E
       cache(0).load(x);
@@ -338,6 +339,13 @@ package jl2_hn_tests_pkg;
       expect_state(0, x, ST_S);
       expect_state(1, x, ST_S);
       expect_count("owner after U1", env.model.owner_of(x), -1);
+
+      // Third reader after U1, T2 with no snoop
+      snoops = env.snoop_count;
+      cache(2).load(x);
+      settle();
+      expect_state(2, x, ST_S);
+      expect_count("snoops for the ReadShared after U1", env.snoop_count - snoops, 0);
 
       // Owner in M, then O
       cache(0).store(y);
@@ -600,22 +608,27 @@ package jl2_hn_tests_pkg;
       expect_count("BAD_STATE answers", cache(2).seen("BAD_STATE"), 2);
     endtask
 
-    // Stray answers on an open line
+    // Stray answers on an open line, before its grant and inside its fill window
     task automatic review_h5();
       line_t x = ln(24);
       int hid;
+      int txn;
       cache(0).load(x);
       settle();
       cache(1).set_ack_delay(60, 60);
       cache(0).set_snoop_delay(20, 20);
       cache(1).store(x);
       wait_snooped(x, hid);
-      raw_rsp(0, CRSP_COMPACK, 0, x, ST_I, 0);
+      txn = cache(1).mshr_of(x);
+      raw_rsp(0, CRSP_COMPACK, txn, x, ST_I, 0);
       raw_rsp(2, CRSP_SNPRESP, hid, x, ST_I, 0);
       raw_beat(0, CDAT_WB, 32, x, ST_M, 0);
-      wait_cycles(30);
+      while (cache(1).ack_cycle(x) < 0) @(tick);
+      raw_rsp(0, CRSP_COMPACK, txn, x, ST_I, 0);
+      wait_cycles(5);
       cache(2).load(x);
       settle();
+      expect_count("snoops inside the fill window", cache(1).seen("FILL_WINDOW"), 0);
       expect_state(1, x, ST_O);
       expect_state(2, x, ST_S);
     endtask
