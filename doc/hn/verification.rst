@@ -83,7 +83,8 @@ below.
   answered at once, as a queued invalidation is. An Upgrade whose line was
   invalidated while it waited expects grant data from then on.
 - CompAck is sent after both grant beats or the UpgradeGrant, with a delay
-  drawn from a range that the test sets. A store waiting behind a
+  drawn from a range that the test sets. A test can also hold back the
+  CompAck of a line until it releases it. A store waiting behind a
   ReadShared sends its Upgrade in the cycle of the CompAck.
 
 An agent checks every grant against the last value written to the line,
@@ -167,9 +168,10 @@ over APB at its end.
 -------------
 
 Every run stops with a failure after 400,000 cycles, and every wait for the
-home to go idle has its own limit. The random and reservation tests also
+home to go idle has its own limit. The random tests and ``model_p3`` also
 check the age of every request, from its arrival to the end of its
 transaction, against a limit of 6,000 cycles (3,000 in ``model_p3``).
+``review_h3`` checks a much tighter bound of its own (section 4.3).
 
 3 Builds
 ========
@@ -203,8 +205,9 @@ Test                  What it checks
 ===================== ================================================================================
 txn_t1_rs_alone       T1, grant E from memory, no snoop, the requester listed as owner
 txn_t2_rs_sharers     T2, grant S from memory with no snoop, three caches listed, no owner
-txn_t3_rs_owner       T3, owner in E answers S (U1), owner in M answers O with data, which the
-                      reader gets with no memory write, and a second reader snoops the O owner
+txn_t3_rs_owner       T3, owner in E answers S (U1), after which a third reader is T2 with no snoop,
+                      and owner in M answers O with data, which the reader gets with no memory
+                      write, and a second reader snoops the O owner
 txn_t3_owner_gone     T3 and U2, the owner's EvictClean crosses the SnpShared, grant S from memory
 txn_t4_ru             T4, no holder (E), sharers invalidated (E), dirty owner (M, no memory write)
 txn_t5_upgrade        T5, UpgradeGrant E to a sharer, UpgradeGrant M to the owner in O
@@ -230,11 +233,12 @@ review_h1  Fills one set with dirty lines, then a request evicts one of them wit
            (first round) or every ReadShared of those lines (second round) one cycle behind it
 review_h2  EvictClean then ReadShared of one line behind a tracker held 100 cycles, and a
            ReadShared of another cache queued behind a Writeback that waits the same way
-review_h3  Random traffic over three sets on the small build, with the age watchdog
+review_h3  Tracker and way contention with held CompAcks, checking the reservation (section 4.3)
 review_h4  Read error on a ReadShared with two sharers, a ReadUnique from a fourth cache then
            snoops both, and a read error on a ReadUnique
 review_h5  A repeated CompAck, a SnpResp from an unsnooped cache and a stray Writeback beat during
-           another cache's ReadUnique of the line, then a ReadShared of that line
+           another cache's ReadUnique of the line, a second repeated CompAck inside that cache's
+           fill window, then a ReadShared of that line
 review_h6  Misrouted ReadShared, Upgrade, Writeback and EvictClean, and requests from node NCACHES,
            each followed by normal traffic
 review_h7  E grant, ReadShared from a second cache, Upgrade from the first, UpgradeGrant E
@@ -245,7 +249,63 @@ review_h11 Grant latency after a sharer that answers its SnpInv 60 cycles late
 review_h12 A request buffer filled behind a busy line, request credits never above REQ_DEPTH
 ========== ===========================================================================================
 
-4.3 The L2's directed cases
+4.3 Reservation
+---------------
+
+``review_h3`` builds, from the ports, the contention that the reservation
+of section 8.3 of the specification exists for. The test holds back the
+CompAcks of chosen lines, so it decides when each tracker and way frees,
+and runs in two parts on quiet links on the small, default and middle
+builds.
+
+In the first part every tracker is held by a ReadShared of a line in a set
+of its own. Three younger ReadShared requests (two on the small build) are
+then sent, and they must lose for a tracker. In the second part the
+SF_WAYS ways of one set are held in the same way, and the requests that
+lose are ReadShared requests of other lines of that set, which need a way
+and a back-invalidation entry. Each part then runs 24 rounds of 40 cycles.
+In every round the oldest held CompAck is released, so exactly one tracker
+or one way frees. A younger ReadShared arrives between four cycles before
+and three cycles after that CompAck, on an offset that steps through the
+eight values over the rounds. In the second part every other round also
+sends, from another cache, a ReadShared of the line about to be freed,
+which waits on that line and then hits in the holder's set. Every request
+that allocates keeps its CompAck held, so the contention lasts until the
+drain at the end of the part.
+
+A request counts as allocated when its first message (its AR or first
+snoop) leaves the home. The checks are listed below.
+
+================ ==========================================================================
+Check            The test fails when
+================ ==========================================================================
+Holder first     A request younger than the holder allocates before it. The holder is the
+                 oldest request waiting at the release whose line is not busy
+Bound            The holder's first message has not left 21 cycles after the released
+                 CompAck
+Nothing free     A waiting request allocates before any release, or a second one
+                 allocates on one release
+Contention built The fill does not allocate every tracker or way, a round finds no
+                 request waiting, or fewer than 24 rounds are served oldest first
+================ ==========================================================================
+
+The bound adds the two cycles from a CompAck to the free broadcast (section
+13.6 of the specification), the 16 cycles of HOLD_LIMIT in the pipeline
+model, and the three cycles from H3 to the first snoop (section 13.5). The
+specification gives the RTL no bound in cycles, so the test uses the
+model's.
+
+Which request holds the reservation is not visible at the ports. The test
+takes the oldest waiting request whose line is not busy, which arrived at
+least one round earlier and has lost at least one pass. A younger request
+of the holder's set can take the freed way only if it enters H0 while the
+holder is not ready. The requests arriving just before the CompAck make
+that race when a loser waits for the next free. A home that retried every
+loser at once would keep the holder's bank busy, and then only the first
+part, whose younger requests sit in other banks, could show a missing
+reservation.
+
+4.4 The L2's directed cases
 ---------------------------
 
 The home's side of the L2's directed cases is listed below.
@@ -256,13 +316,16 @@ Test                 What it checks
 hn_two_upgrades      Two sharers upgrade at once. One gets UpgradeGrant, the other grant data
                      (T6). Seeds 1 to 3 change which one arrives first
 hn_snoop_victim_m    SnpInv to an M line in the victim buffer, crossing its Writeback (T8), and a
-                     back-invalidation meeting dirty lines on their way out
+                     back-invalidation meeting dirty lines on their way out. The agent counts the
+                     snoops it answers from the victim buffer, exactly one in each part
 hn_snoop_fill_window A ReadUnique from another cache waits for the reader's CompAck, held 50
-                     cycles. The agent fails the run on a snoop inside the window
-hn_store_merge       ReadShared then a store from one cache, granted S, then Upgrade and M
+                     cycles. The agent fails the run on a snoop inside the window, and the reader
+                     sees exactly one snoop, after its CompAck
+hn_store_merge       ReadShared then a store from one cache, granted S, then Upgrade (T5) and M,
+                     with the other cache invalidated
 ==================== ===========================================================================
 
-4.4 Errors
+4.5 Errors
 ----------
 
 Each error test raises the Verilator error limit, so that the checkers'
@@ -282,14 +345,14 @@ err_bad_slice         BAD_SLICE. The cache sees grant data and UpgradeGrant in s
                       answers with BAD_STATE and a CompAck, and a WbAck whose data is dropped
 err_bad_src           BAD_SRC, as err_bad_slice for node NCACHES
 err_bad_op            BAD_OP. Opcodes 5 and 7 get no answer, and their credits come back
-err_no_credit         IN_OVF. A ReadShared sent in the first cycle after reset is dropped with no
-                      answer and no credit
+err_no_credit         IN_OVF. A ReadShared, a CompAck and a Writeback beat, sent one cycle apart
+                      from the first cycle after reset, are dropped with no answer and no credit
 err_credit_overflow   CRD_OVF. A sixteenth snoop credit is dropped and snoops still flow
 err_mem_read          MEM_RD. Grant state I, then the same line granted E
 err_mem_write         MEM_WR. The Writeback ends and the line's memory copy is lost
 ===================== ================================================================================
 
-4.5 Murphi counterexamples
+4.6 Murphi counterexamples
 --------------------------
 
 The four counterexamples of the Murphi models are replayed as directed
@@ -308,7 +371,7 @@ back with its data held 100 cycles after the WbAck, and then sends a
 ReadShared of a new line of the set. The Writeback's way must stay held, so
 the model fails any SnpInv of that line while the Writeback is open.
 
-4.6 Random traffic
+4.7 Random traffic
 ------------------
 
 ``rand_traffic`` runs 30,000 cycles of random loads, stores, evictions and
@@ -321,7 +384,7 @@ trackers are all frequent. ``rand_reset`` does the same and resets the home,
 the caches, the mesh and the memory model together every 2,000 to 5,000
 cycles, with a ReadShared issued in the first cycle after each reset.
 
-4.7 Budgets
+4.8 Budgets
 -----------
 
 The budget tests run on the default build with no backpressure and print
@@ -369,33 +432,36 @@ failure. A single run is repeated with
 6.1 Runs
 --------
 
-The lists hold 79 runs on the four builds. All of them were run with
-``make hn-tb`` on the RTL of ``rtl/hn/`` as it stood when this plan was
-written, on a shared 8-core host under a load of about 16, with two builds
-and two runs in parallel. From clean, with the four builds and the 77 runs
-of that time, the target took 10 minutes of wall time and 10.4 minutes of
-processor time there. The runs took 161 seconds of simulation, about 80
-seconds two at a time. The target was not timed on a two-core machine. All
-79 runs passed, and the known-failure list is empty. The runs per list are
+The lists hold 81 runs on the four builds. They were run with
+``make BUILD=build-tb hn-tb`` on the RTL of ``rtl/hn/`` as merged at
+commit bbbed11, on an 8-core host with the target confined to two cores
+(``taskset -c 2,3``), two builds and two runs at a time. From clean, the
+four builds (``make -j2 hn-tb-build``) took 12 minutes 23 seconds of wall
+time, and the 81 runs that ``make hn-tb`` then made took 1 minute 21
+seconds, so the whole target takes about 14 minutes on two cores. All 81
+runs passed, and the known-failure list is empty. The runs per list are
 given below.
 
 =============== ==== ===========
 List            Runs Result
 =============== ==== ===========
 directed.list   27   27 passed
-review.list     15   15 passed
+review.list     17   17 passed
 errors.list     12   12 passed
 model.list      7    7 passed
 random.list     13   13 passed
 budget.list     5    5 passed
 =============== ==== ===========
 
-The random runs each served 4,800 to 18,000 requests, with 66 to 395
-back-invalidations, 5 to 20 T5 and up to 6 T6 Upgrades, and no request
-older than 1,540 cycles. The rand_reset runs went through 7 to 9 resets
-each. Every error test saw its own error's assertion (``a_err_<type>``)
-and no other. Another 34 runs on seeds outside the lists (rand_traffic on
-all four builds, rand_reset, review_h3 and hn_two_upgrades) passed as well.
+The random runs each served 4,863 to 17,899 requests, with 3 to 20 T5 and
+up to 14 T6 Upgrades, and no request older than 1,428 cycles. They made 58
+to 413 back-invalidations, except on the large build, whose 16-way sets
+never filled with the random line pool. The rand_reset runs went through 7
+or 8 resets each. Every error test saw its own error's assertion
+(``a_err_<type>``) and no other. ``review_h3`` served all 24 rounds of each
+part oldest first on the small, default and middle builds, within 9 cycles
+of the released CompAck when trackers were short and within 12 when a way
+was short, against its bound of 21.
 
 6.2 Budgets
 -----------
@@ -414,8 +480,8 @@ Grant latency  budget_grant_latency 3 cycles                       3 cycles on e
                                                                    60 cycles late (review_h11)
 Snoop rate     budget_snoop_rate    One snoop per cycle            63 snoops in 63 cycles, 64 in 64
                                                                    across eight trackers
-Read bandwidth budget_read_bw       18 bytes per cycle             20.03 before the snoop filter
-                                                                   fills, 20.08 with one
+Read bandwidth budget_read_bw       18 bytes per cycle             20.05 before the snoop filter
+                                                                   fills, 20.04 with one
                                                                    back-invalidation per read
 ============== ==================== ============================== ===============================
 
@@ -423,12 +489,16 @@ Read bandwidth budget_read_bw       18 bytes per cycle             20.03 before 
 -----------------------
 
 The RTL bodies are not read by the testbench, so each acceptance test was
-first seen failing on a broken rule of the testbench's own view. A copy of
-the reference model, the mesh and the tests was built in
-``build/hn/tb/break/`` with one rule broken per run, and each test below
-failed on its broken rule and passed without it. One more check broke the
-behavioural home so that a grant tracker frees without its CompAck. The
-broken rules and the tests seen failing are listed below.
+seen failing on a broken rule before it was trusted. Two kinds of break
+were used, one in the testbench's own view of the rules and one in the RTL.
+
+The testbench breaks were made when the testbench was first written. A
+scratch copy of the reference model, the mesh and the tests was built with
+one rule broken per run, and each test listed failed on its broken rule
+and passed without it. Row 22 is the exception. Its rule was broken in a
+behavioural model of the home that stood in for the RTL before the RTL
+existed, and that model is not kept in the repository. The breaks are
+listed below.
 
 === ================================================================ ==================================
 No. Rule broken in the copy                                          Tests seen failing
@@ -452,7 +522,7 @@ No. Rule broken in the copy                                          Tests seen 
 14  Requests that cannot be served are taken as normal               review_h6, err_bad_slice,
                                                                      err_bad_src
 15  Requests of one line served newest first                         review_h2, model_p1
-16  Age watchdog at 100 cycles                                       review_h3, model_p3
+16  Age watchdog at 100 cycles                                       model_p3
 17  Latencies counted one cycle longer                               budget_ar_latency,
                                                                      budget_grant_latency,
                                                                      review_h10, review_h11
@@ -465,9 +535,72 @@ No. Rule broken in the copy                                          Tests seen 
 23  The model expects no error                                       Every err_* test
 === ================================================================ ==================================
 
-Two tests were not run on a broken copy: ``regs_reset``, which compares
+Two tests were not run on a testbench break: ``regs_reset``, which compares
 register fields with the parameters, and ``model_p4``, which was added
-last.
+last. ``review_h3`` was then a random run with the age watchdog and also
+failed on row 16. It has since been replaced by the test of section 4.3,
+which does not use the watchdog and is checked by the RTL breaks below.
+
+The RTL breaks are patches written by the RTL designer against the
+repository, each breaking one rule of the RTL. Each was applied to a
+scratch copy of the repository without being read, and the small and
+default builds were compiled from the copy. The 66 runs of those two builds
+in the lists were made twice, once as ``make hn-tb`` makes them and once
+with ``HN_TB_ARGS=+verilator+error+limit+100000``, which lets a run go on
+past the assertions of the bound checkers so that only the testbench's own
+checks at the ports decide. ``review_h5`` and ``txn_t3_rs_owner`` were
+changed after the first pass over the nine copies, because rules 4 and 8
+below got past them, and the changed tests were run again on every copy.
+The middle and large builds were not run on the broken copies.
+
+The RTL breaks and the tests that failed are listed below. The run count
+gives the failing runs out of 66, with the count at the ports alone in
+parentheses.
+
+=== ====================================================== ======= ==========================================
+No. Rule broken in the RTL                                 Runs    Tests failing
+=== ====================================================== ======= ==========================================
+1   H3 compares the line again with every live tracker and 13 (12) review_h1, hn_snoop_victim_m, model_p3,
+    entry (review row H1)                                          rand_traffic, rand_reset. On the small
+                                                                   build model_p3 fails only on a checker
+                                                                   assertion
+2   A request leaving the buffer wakes the requests        31 (31) review_h2, model_p1, model_p3,
+    waiting on its slot (row H2)                                   txn_t3_owner_gone, txn_t4_ru, txn_t7_wb,
+                                                                   txn_t8_wb_other, txn_t9_evict, txn_binv,
+                                                                   hn_two_upgrades, hn_snoop_victim_m,
+                                                                   review_h4, review_h6, review_h10,
+                                                                   review_h11, review_h12, err_bad_slice,
+                                                                   budget_grant_latency, budget_snoop_rate,
+                                                                   rand_traffic, rand_reset
+3   The oldest request that lost for a resource holds the  14 (3)  review_h3. Failing only on the checker
+    reservation (row H3)                                           assertion ``a_younger_of_holder``:
+                                                                   model_p3, review_h9, budget_read_bw,
+                                                                   rand_traffic, rand_reset
+4   CompAck is taken only from the requester (row H5)      2 (2)   review_h5, err_compack_repeat
+5   CompAck is taken only after the grant (row H5)         64 (64) Every test but regs_reset
+6   A request from node NCACHES or above is BAD_SRC and is 3 (3)   review_h6, err_bad_src
+    answered (row H6)
+7   H0 skips a request whose bank is used in H1 to H3      26 (24) review_h8, review_h1, review_h3,
+    (row H8)                                                       review_h9, review_h12, model_p2,
+                                                                   model_p3, model_p4, txn_binv,
+                                                                   txn_binv_dirty, hn_snoop_victim_m,
+                                                                   budget_read_bw, rand_traffic, rand_reset.
+                                                                   On the small build review_h3 fails only
+                                                                   on a checker assertion
+8   U1 clears the owner field when the owner answers       16 (16) txn_t3_rs_owner, review_h7,
+    SnpResp S (row H7)                                             txn_t2_rs_sharers, txn_t5_upgrade,
+                                                                   hn_two_upgrades, review_h2, review_h4,
+                                                                   review_h11, review_h12, model_p3,
+                                                                   budget_snoop_rate, rand_traffic,
+                                                                   rand_reset
+9   U4 removes the requester after a read error (row H4)   1 (1)   review_h4
+=== ====================================================== ======= ==========================================
+
+Before the changes named above, rule 4 was caught by ``err_compack_repeat``
+alone, because ``review_h5`` sent its repeated CompAck only before the
+grant. Rule 8 got past ``txn_t3_rs_owner``, which did not read the line
+again after U1. Rule 3 is caught at the ports by ``review_h3`` alone, and
+the random runs see it only through the checker's assertion.
 
 7 Failures found
 ================
@@ -487,5 +620,12 @@ The testbench does not measure code or functional coverage. The order of
 capture among errors of one cycle, the STATUS counts other than READY and
 IDLE, the two-cycle bound on credit returns and an error in the cycle of a
 write that clears it are not checked. The random traffic sends few
-Upgrades from unlisted caches (T6, up to 6 per run), because its caches
+Upgrades from unlisted caches (T6, up to 14 per run), because its caches
 hold four lines each.
+
+``review_h3`` does not build a shortage of back-invalidation entries on its
+own, nor the case of counterexample P3, in which an older request evicts
+the holder's line while it waits. ``model_p3`` builds the second and checks
+it only with its age watchdog of 3,000 cycles. The 21-cycle bound of
+``review_h3`` comes from the pipeline model, because the specification
+gives the RTL none.
