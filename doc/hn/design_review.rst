@@ -128,8 +128,11 @@ review_h1  A dirty Writeback and a ReadShared of a line, each one cycle behind a
            data and the ReadShared gets it
 review_h2  EvictClean then ReadShared of one line from one cache, behind a busy
            tracker on that line. The ReadShared is granted
-review_h3  TRACKERS 4, BINV 2 and SF_WAYS 4 over few sets, with a per-request age
-           watchdog. Every request allocates
+review_h3  Every tracker, then every way of one set, held by CompAcks that the
+           test releases one at a time, with a younger request arriving around
+           each release. No younger request allocates while the oldest waiting
+           one holds the reservation, and that request's first message leaves
+           within 21 cycles of the CompAck that frees its resource
 review_h4  A memory read error on a ReadShared with two sharers and on a
            ReadUnique, each followed by a ReadUnique from a fourth cache. That
            ReadUnique snoops exactly the caches that still hold the line. A
@@ -137,7 +140,8 @@ review_h4  A memory read error on a ReadShared with two sharers and on a
            the protocol model
 review_h5  A repeated CompAck, a stray Writeback beat and a SnpResp from a cache
            that was not snooped, each during another cache's transaction on the
-           same line. Each is RSP_NOMATCH or DAT_NOMATCH and the transaction ends
+           same line, and a second repeated CompAck inside the other cache's
+           fill window. Each is RSP_NOMATCH or DAT_NOMATCH and the transaction ends
            normally
 review_h6  A ReadShared, an Upgrade and a Writeback with foreign slice bits, and a
            request from a node at or above NCACHES, each followed by normal

@@ -342,4 +342,4 @@ of the set chose the Writeback's line as victim, so a tracker and an entry
 were live on one line, and the entry's SnpInv would reach the owner inside
 its open Writeback. Decision D4 removes it. Its directed test, with every
 other way of the set held by open transactions and the owner's Writeback
-data held back after WbAck, is not yet in the testbench.
+data held back after WbAck, is ``model_p4``.
