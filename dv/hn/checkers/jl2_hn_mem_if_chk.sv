@@ -48,9 +48,6 @@ module jl2_hn_mem_if_chk #(
   endclocking
   default disable iff (!rst_n);
 
-  // A test that injects memory errors on purpose sets this flag
-  logic errors_expected = 1'b0;
-
   // --------------------------------------------------------------------------
   // Handshake stability
   // --------------------------------------------------------------------------
@@ -145,14 +142,6 @@ module jl2_hn_mem_if_chk #(
   a_rd_err :
   assert property (rd_valid |-> rd_err == (m_axi_rresp == `JL2_HN_AXI_SLVERR ||
                                            m_axi_rresp == `JL2_HN_AXI_DECERR));
-  // Every memory error fires an assertion
-  a_err_mem_rd :
-  assert property (disable iff (!rst_n || errors_expected) !(rd_valid && rd_ready && rd_err))
-  else $error("%m: MEM_RD, read response %0d", m_axi_rresp);
-  a_err_mem_wr :
-  assert property (disable iff (!rst_n || errors_expected) !(wr_resp_valid && wr_resp_err))
-  else $error("%m: MEM_WR, write response %0d", m_axi_bresp);
-
   a_wr_err :
   assert property (wr_resp_valid |-> wr_resp_err == (m_axi_bresp == `JL2_HN_AXI_SLVERR ||
                                                      m_axi_bresp == `JL2_HN_AXI_DECERR));

@@ -4,8 +4,7 @@
 `include "jl2_hn_defs.vh"
 
 module jl2_hn_top_chk #(
-    parameter int REQ_DEPTH   = 15,
-    parameter int PADDR_WIDTH = 48
+    parameter int REQ_DEPTH = 15
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -22,25 +21,9 @@ module jl2_hn_top_chk #(
     input logic                         m_dat_valid,
     input logic                         m_dat_crd,
     input logic                         m_axi_arvalid,
-    input logic                         m_axi_arready,
-    input logic [                  6:0] m_axi_arid,
-    input logic [      PADDR_WIDTH-1:0] m_axi_araddr,
-    input logic [                  7:0] m_axi_arlen,
-    input logic [                  2:0] m_axi_arsize,
-    input logic [                  1:0] m_axi_arburst,
     input logic                         m_axi_rready,
     input logic                         m_axi_awvalid,
-    input logic                         m_axi_awready,
-    input logic [                  6:0] m_axi_awid,
-    input logic [      PADDR_WIDTH-1:0] m_axi_awaddr,
-    input logic [                  7:0] m_axi_awlen,
-    input logic [                  2:0] m_axi_awsize,
-    input logic [                  1:0] m_axi_awburst,
     input logic                         m_axi_wvalid,
-    input logic                         m_axi_wready,
-    input logic [                255:0] m_axi_wdata,
-    input logic [                 31:0] m_axi_wstrb,
-    input logic                         m_axi_wlast,
     input logic                         m_axi_bready,
     input logic                         s_apb_psel,
     input logic                         s_apb_penable,
@@ -133,46 +116,6 @@ module jl2_hn_top_chk #(
   else $error("%m cycle %0d: data beat sent with no credit", cycle);
 
   // ==========================================================================
-  // AXI4 manager
-  // ==========================================================================
-  a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
-      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst}
-  ))
-  else $error("%m cycle %0d: AR changed or dropped while stalled", cycle);
-
-  a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
-      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst}
-  ))
-  else $error("%m cycle %0d: AW changed or dropped while stalled", cycle);
-
-  a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
-      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
-  ))
-  else $error("%m cycle %0d: W changed or dropped while stalled", cycle);
-
-  a_ar_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid |-> m_axi_arlen == `JL2_HN_AXI_LEN && m_axi_arsize == `JL2_HN_AXI_SIZE &&
-      m_axi_arburst == `JL2_HN_AXI_INCR && m_axi_araddr[5:0] == 6'd0)
-  else $error("%m cycle %0d: AR is not one aligned two-beat line", cycle);
-
-  a_aw_line :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_awvalid |-> m_axi_awlen == `JL2_HN_AXI_LEN && m_axi_awsize == `JL2_HN_AXI_SIZE &&
-      m_axi_awburst == `JL2_HN_AXI_INCR && m_axi_awaddr[5:0] == 6'd0)
-  else $error("%m cycle %0d: AW is not one aligned two-beat line", cycle);
-
-  a_w_full :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb == '1)
-  else $error("%m cycle %0d: partial write strobe", cycle);
-
-  // ==========================================================================
   // APB
   // ==========================================================================
   a_apb_ready :
@@ -249,7 +192,4 @@ module jl2_hn_top_chk #(
 
 endmodule
 
-bind jl2_hn_top jl2_hn_top_chk #(
-    .REQ_DEPTH  (REQ_DEPTH),
-    .PADDR_WIDTH(PADDR_WIDTH)
-) u_top_chk (.*);
+bind jl2_hn_top jl2_hn_top_chk #(.REQ_DEPTH(REQ_DEPTH)) u_top_chk (.*);

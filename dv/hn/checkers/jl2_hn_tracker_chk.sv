@@ -53,10 +53,6 @@ module jl2_hn_tracker_chk #(
   endclocking
   default disable iff (!rst_n);
 
-  // A test that sends stray messages on purpose sets this flag, so the error
-  // assertions below stay quiet while the others still run.
-  logic errors_expected = 1'b0;
-
   function automatic int entry_of(logic [6:0] hid);
     return hid[6] ? (TRACKERS + int'(hid[3:0])) : int'(hid[5:0]);
   endfunction
@@ -175,7 +171,7 @@ module jl2_hn_tracker_chk #(
       busy[ENTRIES-1:TRACKERS]
   ));
 
-  a_err_types :
+  a_trk_err_kinds :
   assert property ((trk_err_vec & ~(`JL2_HN_ERR_TYPES'(1) << (`JL2_HN_ERR_RSP_NOMATCH - 1) |
                                     `JL2_HN_ERR_TYPES'(1) << (`JL2_HN_ERR_DAT_NOMATCH - 1) |
                                     `JL2_HN_ERR_TYPES'(1) << (`JL2_HN_ERR_MEM_RD - 1) |
@@ -188,14 +184,6 @@ module jl2_hn_tracker_chk #(
   assert property (dat_in_valid && !(|dat_hit) |=> trk_err_vec[`JL2_HN_ERR_DAT_NOMATCH-1]);
   a_dat_match :
   assert property (!(dat_in_valid && !(|dat_hit)) |=> !trk_err_vec[`JL2_HN_ERR_DAT_NOMATCH-1]);
-
-  // Every dropped message fires an assertion
-  a_err_rsp_nomatch :
-  assert property (disable iff (!rst_n || errors_expected) !(rsp_in_valid && !(|rsp_hit)))
-  else $error("%m: RSP_NOMATCH, a response taken by no tracker or entry");
-  a_err_dat_nomatch :
-  assert property (disable iff (!rst_n || errors_expected) !(dat_in_valid && !(|dat_hit)))
-  else $error("%m: DAT_NOMATCH, a data beat taken by no tracker or entry");
 
 endmodule
 

@@ -762,8 +762,6 @@ module jl2_hn_tracker_tb #(
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     trace = $test$plusargs("TRACE");
-    u_dut.u_tracker_chk.errors_expected = 1'b1;
-    u_dut.u_mem_if.u_mem_if_chk.errors_expected = 1'b1;
     void'($urandom(seed));
     for (int i = 0; i < LINES; i++) line_pool[i] = LW'($urandom);
     for (int e = 0; e < ENT; e++) begin
