@@ -346,3 +346,51 @@ four of them in CI beside the L2's.
 The system test is the L2 testbench build `hnsys` (four `jl2_top`
 instances over the RTL home, `dv/tests/hn_system.list`), part of
 `make test`.
+
+### Home node results
+
+The home's figures below were measured on this release's RTL of
+`rtl/hn/`, each by the target named.
+
+| Run | Result |
+|---|---|
+| `make hn-tb` | 81 runs on four builds (default, small, middle, large): 81 passed, 0 failed. Each review row H1 to H12, each Murphi counterexample (P1 to P4) and each error type has its test, named in `doc/hn/design_review.rst`. Nine one-rule breaks of copies of the RTL were each failed by their own test at the ports (`doc/hn/verification.rst` section 6.3) |
+| `make hn-unit` | `jl2_hn_req_q` and `jl2_hn_tracker` on seeds 1 to 3: 6 passed |
+| `make hn-model` | five rumur runs pass with no error and no deadlock, each within five minutes on two threads (909,830 to 1,928,048 states, `doc/hn/models.rst`) |
+| `make test` (build `hnsys`) | four caches over the RTL home: `rand_4c` (reset under traffic, about 1,750 loads checked per seed, back-invalidations, UpgradeGrants and WbAcks all seen) and `fence_mp` (2,000 iterations) on seeds 1 and 2, and eleven directed system tests, 15 passed |
+| `make hn-synth` | @HNSYNTH@ |
+
+The cycle budgets of the home were measured by `make hn-tb` (list
+`dv/hn/tests/budget.list`, default build).
+
+| Target | Requirement | Measured | Test |
+|---|---|---|---|
+| Request rate | one request into H0 per cycle across banks | 32 ARs on 32 consecutive cycles | `budget_req_rate` |
+| Request to AR | at most 6 cycles | 6 cycles on all 8 reads | `budget_ar_latency` |
+| Grant latency | first grant beat at most 3 cycles after the last data beat and answer | 3 cycles on every grant, also after a sharer 60 cycles late | `budget_grant_latency`, `review_h11` |
+| Snoop rate | one snoop per cycle | 63 snoops in 63 cycles, 64 in 64 across eight trackers | `budget_snoop_rate` |
+| Read bandwidth, 32 trackers, four caches, 80-cycle memory | at least 18 bytes per cycle | 20.05 before the snoop filter fills, 20.04 with one back-invalidation per read | `budget_read_bw` |
+
+### Home node known issues
+
+- The reservation bound of `review_h3` (21 cycles from the CompAck that
+  frees a resource to the holder's first message) is the testbench's own.
+  The specification bounds the wait by the pipeline model's hold limit,
+  not in cycles. With the reservation broken, only `review_h3` fails at
+  the ports. Eleven other runs fail only through the bound checker.
+- `review_h3` builds tracker and way contention only. A shortage of
+  back-invalidation entries, and an older request that evicts the
+  holder's line while it waits, are reached only by random traffic and
+  `model_p3`.
+- The broken copies of the home were run on the small and default builds
+  only, not on middle and large.
+- A ReadUnique that finds an owner waits for every SnpInv answer before
+  its memory read is sent, and the write channel carries one burst at a
+  time. Both cost bandwidth only, and the read bandwidth target is met.
+- In the system test, `fence_mp` does not see a home that grants E to a
+  ReadShared beside sharers without an owner, because its shared reads
+  always meet an owner. `rand_4c` catches it. `snoop_bound` does not run
+  on the system build.
+- The reset check of the system test fails a request open for more than
+  2,000 cycles at a reset under traffic, so a message lost in the last
+  2,000 cycles before a reset is not seen.
