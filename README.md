@@ -374,9 +374,10 @@ The cycle budgets of the home were measured by `make hn-tb` (list
 ### Home node known issues
 
 - The reservation bound of `review_h3` (21 cycles from the CompAck that
-  frees a resource to the holder's first message) is the testbench's own.
-  The specification bounds the wait by the pipeline model's hold limit,
-  not in cycles. With the reservation broken, only `review_h3` fails at
+  frees a resource to the holder's first message) is the testbench's own,
+  because the specification gives no bound in cycles. It is the pipeline
+  model's hold limit of 16 plus the timing of sections 13.5 and 13.6 of the
+  specification, and the RTL took at most 12 cycles. With the reservation broken, only `review_h3` fails at
   the ports. Eleven other runs fail only through the bound checker.
 - `review_h3` builds tracker and way contention only. A shortage of
   back-invalidation entries, and an older request that evicts the
