@@ -932,33 +932,47 @@ by two cycles.
 13.1 Targets
 ------------
 
-The targets are listed below with the tests that measure them. Figures
-not yet measured are marked so.
+The targets are listed below with the tests and the make target that
+measure them.
 
-============== ================================================ ==================== ================
-Target         Budget                                           Test                 Measured
-============== ================================================ ==================== ================
-Request rate   One request into H0 per cycle while consecutive  budget_req_rate      not yet measured
+============== ================================================ ====================
+Target         Budget                                           Test
+============== ================================================ ====================
+Request rate   One request into H0 per cycle while consecutive  budget_req_rate
                requests fall in different snoop filter banks
-AR latency     ``m_axi_arvalid`` high within 6 cycles of the    budget_ar_latency    not yet measured
+AR latency     ``m_axi_arvalid`` high within 6 cycles of the    budget_ar_latency
                request on ``s_req``, idle home, ReadShared
                with no holder
-Grant latency  First grant beat on ``m_dat`` within 3 cycles of budget_grant_latency not yet measured
+Grant latency  First grant beat on ``m_dat`` within 3 cycles of budget_grant_latency
                the later of the last data beat it needs (R or
                snoop data) and the last SnpResp
-Snoop rate     One snoop per cycle on ``m_snp`` while any       budget_snoop_rate    not yet measured
+Snoop rate     One snoop per cycle on ``m_snp`` while any       budget_snoop_rate
                tracker or entry has snoops to send
-Bandwidth      At least 18 bytes per cycle of grant data with   budget_read_bw       not yet measured
+Bandwidth      At least 18 bytes per cycle of grant data with   budget_read_bw
                32 trackers, four caches and an 80-cycle
                memory, before the snoop filter fills and once
                every read back-invalidates a line
-Clock          2.78 ns (360 MHz), ASAP7 slow corner             ``make hn-synth``    not yet measured
-============== ================================================ ==================== ================
+Clock          2.78 ns (360 MHz), ASAP7 slow corner             ``make hn-synth``
+============== ================================================ ====================
 
-The tests run in ``make hn-tb``. The latency targets hold with credit on
-the outbound links, no other grant ready in the same cycle and no memory
-backpressure. The bandwidth target is 18 bytes per cycle against a ceiling
-of 32 × 64 / 80 = 25.6.
+The tests run in ``make hn-tb``, and their figures are given in the Jinju
+Home Node Verification Plan (``doc/hn/verification.rst``, section 6.2). The
+latency targets hold with credit on the outbound links, no other grant
+ready in the same cycle and no memory backpressure. The bandwidth target is
+18 bytes per cycle against a ceiling of 32 × 64 / 80 = 25.6.
+
+``make hn-synth`` synthesizes the default and layout builds and times each
+netlist at the slow corner, with the paths from ``rst_n`` left out until
+placement. The results are listed below.
+
+======= ======= ====== =========== ================ =========== ===================================
+Build   Cells   Flops  Macros      Area (µm²)       Worst slack Worst path
+======= ======= ====== =========== ================ =========== ===================================
+default 123,534 13,995 16 SRAM, 24 62,196.8         264.6 ps    ``s_dat_src`` to ``m_axi_rready``
+                       register
+                       file
+layout  81,963  13,817 4 SRAM      17,704.4         470.6 ps    ``s_dat_src`` to ``m_axi_rready``
+======= ======= ====== =========== ================ =========== ===================================
 
 13.2 Request pipeline
 ---------------------
