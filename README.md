@@ -358,7 +358,7 @@ The home's figures below were measured on this release's RTL of
 | `make hn-unit` | `jl2_hn_req_q` and `jl2_hn_tracker` on seeds 1 to 3: 6 passed |
 | `make hn-model` | five rumur runs pass with no error and no deadlock, each within five minutes on two threads (909,830 to 1,928,048 states, `doc/hn/models.rst`) |
 | `make test` (build `hnsys`) | four caches over the RTL home: `rand_4c` (reset under traffic, about 1,750 loads checked per seed, back-invalidations, UpgradeGrants and WbAcks all seen) and `fence_mp` (2,000 iterations) on seeds 1 and 2, and eleven directed system tests, 15 passed |
-| `make hn-synth` | @HNSYNTH@ |
+| `make hn-synth` | slow corner against 2,778 ps, before placement: default build 123,534 cells, 13,995 flops, 40 macros (16 SRAM, 24 register file), 62,196.8 um2, worst setup slack +264.6 ps; layout build (NCACHES=4, SF_ENTRIES=1024, SF_WAYS=4, TRACKERS=8) 81,963 cells, 13,817 flops, 4 SRAM macros, 17,704.4 um2, +470.6 ps. The worst path of both runs from `s_dat_src` to `m_axi_rready` |
 
 The cycle budgets of the home were measured by `make hn-tb` (list
 `dv/hn/tests/budget.list`, default build).
