@@ -2114,47 +2114,68 @@ state. The merged steps take the same two-cache run from 396,539 states to
 11.2 Coverage
 -------------
 
-``make coverage`` was started on the RTL of commit bbbed11, whose L2 RTL is
-that of commit ee65a8f (registered core grant), under ``taskset -c 2-7``
-with COV_JOBS=3 and COV_CONFIGS naming the nine L2 builds (one, two, four,
-small, large, sets64, sets4k, tiny and iq1). The build hnsys of
-``dv/tb/configs.list`` was left out, because it is the system test of the
+Coverage was measured on the L2 RTL of commit ee65a8f (registered core
+grant), which is unchanged up to commit 7835e48. Builds one, two and four
+were measured on the tree of commit bbbed11, and small, tiny and iq1 on
+that of commit 7835e48. Every run was made under ``taskset -c 2-7`` on the
+shared 8-core host at a load average of 21 to 33. The build hnsys of
+``dv/tb/configs.list`` is left out, because it is the system test of the
 home node.
 
-Each coverage build compiles its model as one C++ translation unit on one
-job. The six processors allowed were shared with other jobs (load average
-21 to 33), and each compile got about a tenth of a processor, so build one
-took 3,963 s, two 5,543 s and four 6,120 s. The other six builds were held
-back so that these three could finish, and were never compiled. Each of
-the three builds was measured alone by the target as soon as it had
-compiled, with the commands below.
+The coverage recipe passes ``--build-jobs 1`` to Verilator, which then
+writes the model as one fast and one slow C++ file, and each file compiles
+on one job. Compiled that way, builds one, two and four took 3,963 s,
+5,543 s and 6,120 s. For small, tiny and iq1 two make variables were set
+on the command line, ``VERILATOR="verilator --output-groups 0"`` and
+``OPT_MAKEFLAGS="OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1 -j3"``. Verilator
+then writes one file per split, as in the test builds, and the sub-make
+compiles three files at a time. The coverage points and the optimization
+are the same. Builds small and tiny compiled in 13 minutes each, and iq1
+in 16. Each build was measured alone by the target as soon as it had
+compiled, with the commands below. The three later commands carry the
+two settings above.
 
-============================================= =========
-Command                                       Wall time
-============================================= =========
-``make coverage COV_JOBS=1 COV_CONFIGS=one``  1,038 s
-``make coverage COV_JOBS=2 COV_CONFIGS=two``  477 s
-``make coverage COV_JOBS=3 COV_CONFIGS=four`` 153 s
-============================================= =========
+============================================== =========
+Command                                        Wall time
+============================================== =========
+``make coverage COV_JOBS=1 COV_CONFIGS=one``   1,038 s
+``make coverage COV_JOBS=2 COV_CONFIGS=two``   477 s
+``make coverage COV_JOBS=3 COV_CONFIGS=four``  153 s
+``make coverage COV_JOBS=3 COV_CONFIGS=small`` 896 s
+``make coverage COV_JOBS=3 COV_CONFIGS=tiny``  829 s
+``make coverage COV_JOBS=3 COV_CONFIGS=iq1``   1,148 s
+============================================== =========
 
-The three data files (``build/cov/merged.<build>.dat``) were then merged by
+The wall times of one, two and four are those of the runs alone, and those
+of small, tiny and iq1 include the compile. The data files of the builds
+(``build/cov/merged.<build>.dat``) were then merged by
 ``verilator_coverage --write`` and reported by ``dv/coverage/report.py
 --target 90``, the two steps with which ``dv/coverage/run_coverage.sh``
-merges its builds. The figures are listed below. Every run passed and left
-its data file, and the merged figures meet the 90% target.
+merges its builds. The figures are listed below. The merged figures meet
+the 90% target. Every run left its data file. The one failed run is the
+listed known failure tiny/rand_2c ``+IQ_LOAD``, which stops at its own
+check and not at an assertion.
 
-============ ============= ============= ============= ======================
-Measure      one           two           four          Merged
-============ ============= ============= ============= ======================
-RTL lines    2,210 (96.8%) 2,218 (97.2%) 2,199 (96.4%) 2,253 of 2,282 (98.7%)
-RTL branches 847 (94.3%)   849 (94.5%)   846 (94.2%)   874 of 898 (97.3%)
-Cover bins   96 of 132     118 of 132    115 of 132    124 of 132
-Runs passed  96 of 96      49 of 49      9 of 9        154 of 154
-============ ============= ============= ============= ======================
+============ ============= ============= ============= ============= ============= ============= =============
+Measure      one           two           four          small         tiny          iq1           Merged
+============ ============= ============= ============= ============= ============= ============= =============
+RTL lines    2,210 of      2,218 of      2,199 of      2,182 of      2,207 of      2,188 of      2,263 of
+             2,282 (96.8%) 2,282 (97.2%) 2,282 (96.4%) 2,282 (95.6%) 2,287 (96.5%) 2,282 (95.9%) 2,287 (99.0%)
+RTL branches 847 of 898    849 of 898    846 of 898    831 of 898    849 of 902    837 of 898    886 of 902
+             (94.3%)       (94.5%)       (94.2%)       (92.5%)       (94.1%)       (93.2%)       (98.2%)
+Cover bins   96 of 132     118 of 132    115 of 132    110 of 129    113 of 132    112 of 132    127 of 132
+Runs passed  96 of 96      49 of 49      9 of 9        26 of 26      10 of 11      5 of 5        195 of 196
+============ ============= ============= ============= ============= ============= ============= =============
 
-The builds small, large, sets64, sets4k, tiny and iq1 were not measured
-on this RTL, so the figures leave out IQ_DEPTH 0 and 1, the smallest and
-largest caches and the two-line build.
+The totals differ between builds. tiny holds some of its arrays in the
+flop arm of ``jl2_sram_1r1w.v``, five lines and four branches that the
+other builds do not elaborate, and small (IQ_DEPTH 0) has no bins of the
+invalidation queue.
+
+The builds large, sets64 and sets4k were not measured on this RTL. The
+compile of sets4k was stopped unfinished at the end of the run, and the
+other two were not started. The figures therefore leave out the largest
+cache, 32 MSHRs with four caches and 4 MSHRs with IQ_DEPTH 4.
 
 No line, branch or bin is waived. The bins that cannot occur by design
 (section 9) stay in the count as missed. What the figures leave out is
@@ -2166,11 +2187,10 @@ Left out                         Reason
 ``rtl/ram/sim/*.v``              Simulation models of the PDK macros, not product RTL
 Testbench, checkers, covergroups Not RTL. Only ``rtl/*.v`` and ``rtl/ram/*.v`` are counted
 Build hnsys                      System test of the home node, not a build of the L2
-Builds small, large, sets64,     Not compiled in the time of the run
-sets4k, tiny, iq1
+Builds large, sets64, sets4k     Not compiled in the time of the run
 ================================ =========================================================
 
-The lines and branches not reached by the three builds are listed below
+The lines and branches not reached by the merged builds are listed below
 with their line numbers in this RTL. Each reason was found by reading the
 RTL at that line. None was proved, and where a group is called reachable
 no test of these builds reaches it.
@@ -2184,17 +2204,12 @@ Lines and branches              Reason
 ``jl2_fabric_in.v`` 290         The line of an overflow on the snoop link.
                                 ``err_ovf`` overflows the response and data links
                                 only
-``jl2_inv_queue.v`` 169,        A queued line dropped by a silent eviction or by
-``jl2_req_lookup.v`` 167,       an install while its entry is in flight. It needs
-``jl2_req_pipe.v`` 1180         a line evicted while its invalidation is queued.
-                                Reachable, no test
-``jl2_inv_queue.v`` 208 to 211  The arm for IQ_DEPTH 0, which only small has
 ``jl2_mshr.v`` 666, 667, 674,   A line lost to a snoop between its UpgradeGrant
 ``jl2_mshr_entry.v`` 252        and its install (``lost_err``). Reachable race,
                                 no test
-``jl2_mshr_entry.v`` 303        An UpgradeGrant for a lost line or in a state
-                                other than E or M. ``err_upg_lost`` passed on two
-                                without running this line, and why was not traced
+``jl2_mshr_entry.v`` 303        An UpgradeGrant in E to an Upgrade from O, which
+                                the entry takes as M. The testbench home grants M
+                                to every Upgrade of an owner, so no test reaches it
 ``jl2_mshr_entry.v`` 329, 330   A CompAck bypassed at the install without the
                                 retire in the same cycle. Not known from reading
                                 whether it can occur
@@ -2206,8 +2221,9 @@ Lines and branches              Reason
 ``jl2_replay_q.v`` 302, 303     A request parked on a drain woken by its MSHR's
                                 retire. An MSHR drains its targets before it
                                 retires, so this is a safety path
-``jl2_req_decide.v`` 383 to 389 PREFETCH_W that needs an MSHR, a way or a victim
-                                slot when none is free. Reachable, no test
+``jl2_req_decide.v`` 386, 389   PREFETCH_W that needs a way or a victim slot when
+                                none is free. Reachable, no test. small reaches
+                                the case of no free MSHR (383)
 ``jl2_req_decide.v`` 495 to 498 A drained target that meets an older op of its line
                                 still in the pipe. A narrow window, not reached
 ``jl2_req_decide.v`` 518, 519   A new request to the line of an MSHR marked in
@@ -2217,9 +2233,6 @@ Lines and branches              Reason
 ``jl2_req_decide.v`` 572 to 576 An SC with a valid reservation on a line that is
                                 not E or M. Every event that takes E or M away also
                                 clears the reservation, so it is not expected
-``jl2_req_decide.v`` 584 to 587 CLEAN or INVAL of a writable line while no MSHR
-                                or no victim slot is free. Reachable, no test on
-                                these builds
 ``jl2_snoop.v`` 514             A lookup result that is neither a retry, an op
                                 request nor an answer. The three cover every result
 ``jl2_victim_buf.v`` 210        SnpShared on a visible victim entry in I. A visible
@@ -2228,55 +2241,88 @@ Lines and branches              Reason
                                 only valid lines
 =============================== ===================================================
 
-The covergroup bins missed are listed below with their reasons.
+Four groups missed by one, two and four were reached by the new builds.
+small reaches the IQ_DEPTH 0 arm of ``jl2_inv_queue.v`` (208 to 211), CLEAN
+and INVAL with no free MSHR or victim slot (``jl2_req_decide.v`` 584 to
+587) and PREFETCH_W with no free MSHR. tiny reaches a queued line dropped
+by an eviction or an install while its entry is in flight
+(``jl2_inv_queue.v`` 169, ``jl2_req_lookup.v`` 167, ``jl2_req_pipe.v``
+1180).
+
+An earlier reading of these figures said that ``err_upg_lost`` never ran
+the refusal of an UpgradeGrant for a lost line. That was wrong, because
+the line numbers were read one line off. Line 302 of ``jl2_mshr_entry.v``
+flags the entry in error on an UpgradeGrant for a lost line or in a state
+other than E or M, and it ran four times on two, once per round of
+``err_upg_lost``, and twice on one (``err_mshr_targets``). The line not
+run is 303, the promotion to M described above. The test checks the
+refusal itself. In each of its four rounds the cache that lost must answer
+its INVAL with ERROR, send exactly one Upgrade and one CompAck, capture
+UPG_LOST in ERR_STATUS, ERR_INFO and ERR_ADDR, raise irq and end in I,
+while the other cache captures nothing. With line 302 changed to ignore the
+lost flag (``if (!upg_state_ok)``) in a copy of the tree, the test failed
+on build iq1, seed 1, with 40 errors, ten per round. Both caches then
+answered their INVAL with OKAY, although UPG_LOST was still captured. The
+unchanged test passes on the coverage build two and on the test builds
+iq1 and sets4k (seed 1). The test was therefore not changed.
+
+The covergroups of builds with two or more caches sample the variables of
+cache 0 only. Verilator 5.052 generates one sample function per covergroup,
+and that function reads the sampled variables of the instance under
+``g_cache[0]`` whichever instance calls it (see
+``*cg_error__Vclpkg__0.cpp`` in a coverage build). A sample taken by cache
+1 therefore counts the value that cache 0 holds at that moment.
+``err_upg_lost`` shows the effect. Cache 1 captures UPG_LOST in every
+round, and a coverage run of the test alone on two counted four BAD_STATE
+samples and no UPG_LOST. Cache 0 raised no error, so its err_type variable
+still held its random initial value, 5 (BAD_STATE). The bins of build one
+alone (96 of 132) are sound. A bin reached only on builds with more than
+one cache may have been counted from the wrong cache, and a bin missed
+there may still have occurred in a cache other than 0. The merged bin
+count above is given as measured. The line, branch and cover property
+counts are kept per instance and are not affected. The covergroup bins
+missed by the merged builds are listed below with their reasons.
 
 ============================= ===================================================
 Cover point                   Reason
 ============================= ===================================================
 cg_pipe_op apply x E, O, M    Cannot occur by design (section 9)
 cg_pipe_op snp_shared x S     Cannot occur by design (section 9)
-cg_pipe_op apply x I          Reached before on the builds that include small and
-                              tiny, not by one, two or four
-cg_snoop_lookup vb S x SnpInv Reached before on the builds that include small and
-                              tiny, not by one, two or four
-cg_inv_queue full x marked    A full queue with a pending fence mark. The
-                              message-passing runs of iq1, whose queue holds one
-                              entry, were not measured
-cg_error upg_lost             No UPG_LOST error was sampled, although
-                              ``err_upg_lost`` passed on two (see
-                              ``jl2_mshr_entry.v`` 303 above)
+cg_error upg_lost             Raised only by cache 1 of ``err_upg_lost``, whose
+                              samples read cache 0 (see above)
 ============================= ===================================================
+
+The bin full x marked of cg_inv_queue, missed by one, two and four, was
+counted 62 times on iq1. iq1 has two caches, so that count is subject to
+the sampling fault above.
 
 The cover properties of the bound checkers were counted in the same data
 files, with the counts below.
 
-================== ================= ====== ====== ====== ======
-Cover point        Checker           one    two    four   Merged
-================== ================= ====== ====== ====== ======
-c_fence            jl2_core_if_chk   13     8,646  2,231  10,890
-c_full             jl2_core_if_chk   3,844  23,263 0      27,107
-c_hold             jl2_data_ctrl_chk 0      0      0      0
-c_coalesce         jl2_data_ctrl_chk 37     80     407    524
-c_install_blocks   jl2_data_ctrl_chk 5,168  592    1,638  7,398
-c_both_beats_drain jl2_data_ctrl_chk 16     0      0      16
-c_both_beats_merge jl2_data_ctrl_chk 0      0      0      0
-c_hold_push        jl2_req_pipe_chk  0      0      0      0
-c_install_write    jl2_req_pipe_chk  22,130 35,488 33,870 91,488
-c_irq              jl2_regs_chk      684    304    0      988
-================== ================= ====== ====== ====== ======
+================== ================= ====== ====== ====== ====== ===== ====== =======
+Cover point        Checker           one    two    four   small  tiny  iq1    Merged
+================== ================= ====== ====== ====== ====== ===== ====== =======
+c_fence            jl2_core_if_chk   13     8,646  2,231  4,637  643   4,640  20,810
+c_full             jl2_core_if_chk   3,844  23,263 0      9,609  0     8,942  45,658
+c_hold             jl2_data_ctrl_chk 0      0      0      0      0     0      0
+c_coalesce         jl2_data_ctrl_chk 37     80     407    155    276   135    1,090
+c_install_blocks   jl2_data_ctrl_chk 5,168  592    1,638  232    35    592    8,257
+c_both_beats_drain jl2_data_ctrl_chk 16     0      0      0      0     0      16
+c_both_beats_merge jl2_data_ctrl_chk 0      0      0      0      0     0      0
+c_hold_push        jl2_req_pipe_chk  0      0      0      0      0     0      0
+c_install_write    jl2_req_pipe_chk  22,130 35,488 33,870 19,158 4,511 19,178 134,335
+c_irq              jl2_regs_chk      684    304    0      0      0     0      988
+================== ================= ====== ====== ====== ====== ===== ====== =======
 
-No run of the three builds reached c_hold, c_hold_push or
-c_both_beats_merge. The write buffer never raised ``wb_hold``, so no push
-could meet it. The cause was not looked into in this run. The report of
-``make coverage`` counts covergroup bins only, so these properties were
-not counted in the earlier figures either.
+No run of these builds reached c_hold, c_hold_push or c_both_beats_merge.
+The write buffer never raised ``wb_hold``, so no push could meet it. The
+cause was not looked into. The report of ``make coverage`` counts
+covergroup bins only, so these properties are not in its figures.
 
 ``make coverage COV_JOBS=4 COV_CONFIGS="one two small tiny"`` was run
 before, on the RTL of commit 81c274e, with the figures below. 181 of its
 182 runs passed, and the other is the listed known failure tiny/rand_2c
-``+IQ_LOAD``. The builds four, large, sets64, sets4k and iq1 were not
-measured. An earlier start on all nine builds under a load average of 20
-to 35 was stopped before any coverage build had compiled.
+``+IQ_LOAD``.
 
 ============== ============= ============= ============= ============= ==============
 Measure        one           two           small         tiny          Merged
@@ -2392,9 +2438,16 @@ in about 1,000 windows (11 s).
 The builds of two and tiny were started after these runs and were
 stopped unfinished after six minutes, to leave the processors to the
 coverage builds of section 11.2, so their eight ``+IQ_LOAD`` runs were not
-made. The 24 fence runs were not started. Each needs about 500 s of
+made. The 21 fence runs were not started. Each needs about 500 s of
 processor time (485 s for fence_mp_nofence on two, below), which at a
 tenth of a processor is past the 3,600 s limit of a run.
+
+A later run on the tree of commit 7835e48 (same L2 RTL) gave the six
+processors to the coverage builds of section 11.2 until its end, so
+these 29 runs were again not made. ``make regress`` would also have had
+to compile their testbench builds again, because
+``dv/tests/tests_system.svh`` changed after iq1, sets4k and sets64 were
+built, and two and small had no build.
 
 Of the other 144 runs, 30 runs of ``dv/tests/rand_long.list`` on the
 three builds that had compiled were then run by ``make regress`` with a

@@ -183,8 +183,8 @@ Other runs, each with its target:
 | bound SVA | each of the four properties runs as a bound assertion in `make test`, and each was seen failing on a broken copy of this release's RTL, listed in `doc/verification.rst` section 6 |
 | `make formal-book` | the MSHR book invariant of `jl2_req_book` passes k-induction (depth 12) and abc pdr |
 | `make miter` | mutant row 153 proved by reset convergence on this release's RTL (all 1,361 registers equal two cycles after reset, 275 s, `dv/formal/miter/run.sh 153`), formal build only. Row 24, proved the same way before, lost its line to the registered core grant. The target now reads the sources with FORMAL defined, which it needs since the register-file model fills its rows at power-up |
-| `make coverage` (one, two, four; `COV_CONFIGS`) | RTL of bbbed11: 98.7% of RTL lines (2,253 of 2,282), 97.3% of branches (874 of 898), 124 of 132 covergroup bins, from the data of `make coverage COV_CONFIGS=one`, `COV_CONFIGS=two` and `COV_CONFIGS=four` merged by `verilator_coverage` and `dv/coverage/report.py`; each build alone 96.4% to 97.2% of lines and 94.2% to 94.5% of branches. 154 of 154 runs passed. The coverage builds small, large, sets64, sets4k, tiny and iq1 were not compiled in the time on the shared host and were not measured, and hnsys (home node system test) is left out. The cover properties c_hold, c_hold_push and c_both_beats_merge were not reached. Reasons and exclusions in `doc/verification.rst` section 11.2. Previous figures on one, two, small and tiny (RTL of 81c274e): 98.9%, 98.2%, 127 of 132 |
-| `make regress` (rand, maint and fence lists) | RTL of bbbed11, run on the 38 runs left unfinished on 75c7e38 (`REGRESS_LIST`, `REGRESS_JOBS=3`): the nine `+IQ_LOAD` runs of iq1, sets4k and sets64 passed, 0 failed. The other 29 of them (24 fence runs at 10,000 iterations, the `+IQ_LOAD` runs of two and tiny) were not run, because their builds and runs did not fit in the time on the shared host. Of the other 144 runs, the 30 `rand_long` runs of iq1 (101 to 105), sets4k (101 to 120) and sets64 (101 to 105) passed, 0 failed, and the remaining 114 were not run on this RTL. On the RTL of 75c7e38 those 144 all passed, and in the previous release 117 runs passed (f87da75, fence list not run). See `doc/verification.rst` section 11.4 |
+| `make coverage` (one, two, four, small, tiny, iq1; `COV_CONFIGS`) | L2 RTL of ee65a8f, with one, two and four run on the tree of bbbed11 and small, tiny and iq1 on that of 7835e48: 99.0% of RTL lines (2,263 of 2,287), 98.2% of branches (886 of 902), 127 of 132 covergroup bins, from the data of `make coverage COV_CONFIGS=<build>` for each build merged by `verilator_coverage` and `dv/coverage/report.py --target 90`. Each build alone reached 95.6% to 97.2% of lines and 92.5% to 94.5% of branches. 195 of 196 runs passed, and the other is the listed known failure `tiny/rand_2c +IQ_LOAD`. In builds with two or more caches every covergroup sample reads the variables of cache 0 (Verilator 5.052), so only the 96 of 132 bins of build one are sound. The coverage builds large, sets64 and sets4k were not compiled in the time of the run and were not measured, and hnsys (home node system test) is left out. The cover properties c_hold, c_hold_push and c_both_beats_merge were not reached. `err_upg_lost` raises and checks UPG_LOST, and it fails on a copy whose `jl2_mshr_entry.v` line 302 ignores the lost flag. Commands, reasons and exclusions in `doc/verification.rst` section 11.2. Previous figures on one, two, small and tiny (RTL of 81c274e): 98.9%, 98.2%, 127 of 132 |
+| `make regress` (rand, maint and fence lists) | RTL of bbbed11, run on the 38 runs left unfinished on 75c7e38 (`REGRESS_LIST`, `REGRESS_JOBS=3`): the nine `+IQ_LOAD` runs of iq1, sets4k and sets64 passed, 0 failed. The other 29 of them (21 fence runs at 10,000 iterations, the `+IQ_LOAD` runs of two and tiny) were not run, because their builds and runs did not fit in the time on the shared host. A later run on 7835e48 (same L2 RTL) gave its processors to `make coverage` and did not run them either. Of the other 144 runs, the 30 `rand_long` runs of iq1 (101 to 105), sets4k (101 to 120) and sets64 (101 to 105) passed, 0 failed, and the remaining 114 were not run on this RTL. On the RTL of 75c7e38 those 144 all passed, and in the previous release 117 runs passed (f87da75, fence list not run). See `doc/verification.rst` section 11.4 |
 | `make eqy` | the planted control is found different; the earlier results for rows 24 and 26 were false passes of eqy's sat strategy and are withdrawn (the target now uses the sby strategy); row 26 differs in four of five builds |
 | `make gls` | reset and read tests passed on the layout netlist of the RTL of 5b38002 (`make synth-layout`, 122,873 cells): read compares 32 beats of 8 lines, reset finds no unknown control output in 2,265 cycles. The RTL has not changed since, only the simulation model of the register file |
 | `make miter-plru` | mutant row 26 proved unobservable on `jl2_plru` alone by abc pdr at 4 sets of 4 ways, 8 of 8 and 16 of 4, under an assumption argued in `doc/verification.rst` and not proved; the 128-set layout size was undecided after 20 minutes at frame 133 |
@@ -281,15 +281,19 @@ Other runs, each with its target:
   filled invalidation queue should drain sooner than a single entry. The
   design promotes only on a full queue, a waiting FENCE, a waiting message
   or 64 cycles of age, and the tests assume nothing else.
-- `make coverage` was measured on three of the nine builds (one, two,
-  four) on this release's RTL, and the cover properties c_hold,
-  c_hold_push and c_both_beats_merge were not reached there. Of the 38
-  regression runs left unfinished on the RTL of 75c7e38, only the nine
-  `+IQ_LOAD` runs of iq1, sets4k and sets64 were run on this release's
-  RTL. The 24 fence runs at 10,000 iterations and the `+IQ_LOAD` runs of
-  two and tiny have no result on it. Of the other 144 runs, 30 random
-  runs of iq1, sets4k and sets64 passed on it and 114 were last run on
-  the RTL of 75c7e38 (see measured results).
+- `make coverage` was measured on six of the nine builds (one, two,
+  four, small, tiny and iq1) on this release's RTL. The builds large,
+  sets64 and sets4k were not measured, and the cover properties c_hold,
+  c_hold_push and c_both_beats_merge were not reached. In every build with
+  two or more caches the covergroups read the sampled variables of cache 0
+  whichever cache samples (Verilator 5.052), so their bins are sound on
+  build one only.
+- Of the 38 regression runs left unfinished on the RTL of 75c7e38, only
+  the nine `+IQ_LOAD` runs of iq1, sets4k and sets64 were run on this
+  release's RTL. The 21 fence runs at 10,000 iterations and the
+  `+IQ_LOAD` runs of two and tiny have no result on it. Of the other 144
+  runs, 30 random runs of iq1, sets4k and sets64 passed on it and 114
+  were last run on the RTL of 75c7e38 (see measured results).
 - An LR merged behind another request's miss gets no CompAck hold, so its
   SC can fail when another cache writes the line (specified behaviour).
 - The reference model allows a stale read only while the reading cache
