@@ -134,7 +134,7 @@ A    The mesh drops the 20th snoop  fence_mp 1 and 2,        Before the reset ch
                                     sys_clean_cross_shared,  cleared the line before the
                                     rand_4c 1 and 2 (reset   bound)
                                     check)
-A2   The mesh drops the 2,000th   rand_4c 1 and 2,         The directed tests
+A2   The mesh drops the 2,000th     rand_4c 1 and 2,         The directed tests
      snoop                          fence_mp 1 and 2
 B    The mesh turns the 20th SnpInv rand_4c, fence_mp,       The other directed tests
      into a SnpResp I               sys_upgrade_race,
