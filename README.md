@@ -389,6 +389,15 @@ The cycle budgets of the home were measured by `make hn-tb` (list
   `model_p3`.
 - The broken copies of the home were run on the small and default builds
   only, not on middle and large.
+- A copy of the home that takes a CompAck before its tracker has sent the
+  grant (the sent-grant term removed from the CompAck match) fails no test
+  and no assertion. The caches of the testbench never send a CompAck that
+  early, so no test reaches the case. A CompAck from the wrong cache is
+  caught only by `err_compack_repeat` and `review_h5`, and a requester kept
+  listed after a read error only by `review_h4`.
+- The worst path of `make hn-synth` runs from `s_dat_src` to
+  `m_axi_rready` without a flop. It meets the clock, but the home's port
+  budgets for a layout are not yet set.
 - A ReadUnique that finds an owner waits for every SnpInv answer before
   its memory read is sent, and the write channel carries one burst at a
   time. Both cost bandwidth only, and the read bandwidth target is met.
