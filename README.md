@@ -70,7 +70,7 @@ brought up to date at each release.
 | Target | What it does | Where it runs |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on five builds (default, small, large, layout, formal) | CI |
-| `make test` | Builds nine testbench configurations with Verilator and runs every listed test on fixed seeds, with assertions on | CI |
+| `make test` | Builds ten L2 testbench configurations (nine L2 builds and the system build `hnsys` over the RTL home node), the home's four testbench builds and its two unit tests with Verilator, and runs every listed test on fixed seeds, with assertions on | CI |
 | `make elab` | Yosys reads the design and fails on latches, logic loops, undriven or multiply driven nets | CI |
 | `make mutants` | Applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy and runs its test, failing when a row differs from its recorded result | outside CI |
 | `make regress` | Long random seeds of every `dv/tests/*_long.list` | outside CI |
