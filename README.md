@@ -152,26 +152,26 @@ against 2,778 ps, before placement.
 The worst path of both builds is the combinational APB read from
 `s_apb_paddr` to `s_apb_prdata`.
 
-`make pnr` was started unit by unit (`make pnr-unit-<unit>`, two units at a
-time), the eight unchanged units on the RTL of 5a065fd and `jl2_req_pipe`
-and `jl2_core_if` queued for the RTL of ee65a8f, which cuts their paths
-from inputs to outputs. No unit had finished routing when this table was
-written, so `make pnr-report` fails and there are no routed figures yet.
-The slack and area are the flow's own figures after global route, with
-timing repaired after it, over both corners.
+`make pnr` was run unit by unit on this release's RTL (`make pnr-unit-<unit>`,
+three or four units at a time with two threads each, on a machine shared
+with other work), and `make pnr-report` read the results. Four of the ten
+units were routed, and each of them meets setup and hold at WC and BC with
+no router DRC violation. The others were stopped unfinished, so
+`make pnr-report` fails. For those the table gives the flow's own setup
+slack after the last step that ended.
 
-| Unit | State | Setup slack after global route | Hold slack after global route | Core area, utilization | Standard cells |
-|---|---|---|---|---|---|
-| `jl2_data_ctrl` | stopped in detailed route, pass 1 at 14.4 GB, queued to run again alone | +666.3 ps | +10.3 ps | 50,136.1 um2, 26.5% | 43,455 |
-| `jl2_mshr` | in detailed route, pass 2 at 10% (9,141 violations) | +43.7 ps | +10.3 ps | 9,510.9 um2, 42.8% | 24,137 |
-| `jl2_snoop` | running, detailed placement, then clock tree running | | | | |
-| `jl2_victim_buf` | waiting in the queue | | | | |
-| `jl2_fabric_if` | waiting in the queue | | | | |
-| `jl2_inv_queue` | waiting in the queue | | | | |
-| `jl2_regs` | waiting in the queue | | | | |
-| `jl2_tag_array` | waiting in the queue | | | | |
-| `jl2_req_pipe` | waiting in the queue | | | | |
-| `jl2_core_if` | waiting in the queue | | | | |
+| Unit | State | Setup slack WC / BC | Hold slack WC / BC | Core area, utilization | Cells | Macros | Power WC |
+|---|---|---|---|---|---|---|---|
+| `jl2_data_ctrl` | not started |  | | | | | |
+| `jl2_mshr` | reached global route, detailed route stopped unfinished | +43.7 ps after global route | | | | | |
+| `jl2_snoop` | not started |  | | | | | |
+| `jl2_victim_buf` | reached global route, detailed route stopped unfinished | +815.7 ps after global route | | | | | |
+| `jl2_fabric_if` | routed, 0 DRC | +389.4 ps / +782.8 ps | +29.2 ps / +32.9 ps | 2,314.9 um2, 48.5% | 9,091 | 0 | 2.150 mW |
+| `jl2_inv_queue` | routed, 0 DRC | +161.4 ps / +294.5 ps | +68.6 ps / +47.2 ps | 1,056.8 um2, 44.9% | 3,896 | 0 | 0.465 mW |
+| `jl2_regs` | routed, 0 DRC | +558.3 ps / +870.3 ps | +85.3 ps / +45.7 ps | 207.1 um2, 49.6% | 961 | 0 | 0.072 mW |
+| `jl2_tag_array` | routed, 0 DRC | +1,592.5 ps / +1,674.5 ps | +51.6 ps / +8.1 ps | 8,507.8 um2, 21.7% | 3,491 | 6 | 12.500 mW |
+| `jl2_req_pipe` | reached clock tree, global route stopped unfinished | +130.8 ps after clock tree | | | | | |
+| `jl2_core_if` | not started |  | | | | | |
 
 Other runs, each with its target:
 
@@ -192,14 +192,25 @@ Other runs, each with its target:
 
 ## Known issues
 
-- `make pnr` has not finished. Detailed route of `jl2_mshr` was still
-  running, that of `jl2_data_ctrl` was stopped when it passed 14.4 GB and
-  is queued to run again alone, and the other units were running or waited
-  in the queue. No unit has routed figures, review row T5 has no routed
-  hold figure, and the 1.8 ps BC hold miss of `jl2_tag_array` in the
-  earlier layout is not yet shown fixed. The first pass of detailed route
-  took over an hour per unit on two threads of a shared machine, and pin
-  access alone 16 to 24 minutes in global route.
+- `make pnr` misses after its second attempt unit by unit.
+  `jl2_fabric_if`, `jl2_inv_queue`, `jl2_regs` and `jl2_tag_array` are
+  routed and meet timing at both corners with no DRC violation.
+  `jl2_data_ctrl`, `jl2_mshr`, `jl2_snoop`, `jl2_victim_buf`,
+  `jl2_req_pipe` and `jl2_core_if` did not finish within the time available, so their routed timing, DRC and power are not
+  measured (their last figures are in the table above). The first pass of
+  detailed route takes over an hour per large unit on two threads of a
+  shared machine, `jl2_data_ctrl` needs over 14 GB in detailed route, and a
+  first detailed route of `jl2_mshr` was killed when the machine ran out of
+  memory. Review row T5 holds for `jl2_tag_array`, whose tile outputs leave
+  it without a flop: its BC hold slack is +8.1 ps with the 120 ps margin
+  applied, so the earlier 1.8 ps miss is gone. `jl2_data_ctrl` and
+  `jl2_mshr` have no routed hold figure. The best figures of
+  `jl2_data_ctrl`, from the first attempt on the same RTL, are +666.3 ps
+  setup and +10.3 ps hold after global route at 50,136.1 um2 and 26.5%
+  utilization. `jl2_req_pipe` and `jl2_core_if` were first started on the
+  RTL before the registered core grant, then stopped and started again on
+  this release's RTL, where no path from an input of `jl2_req_pipe` to
+  its outputs misses (worst +411.8 ps, `iq_apply_grant`).
 - SymbiYosys proves one of the four properties on this release's RTL (no
   message for a queued line, k-induction at depth 6). Single ownership,
   dirty data once and the MSHR retire bound are only bounded, with no
