@@ -573,51 +573,49 @@ is earlier than any tile output, so their hold checks are conservative. In
 ``make synth`` the outputs of ``jl2_top`` that a tile reaches through logic
 get the same margin.
 
-The margin was met after global route in both units that reached it (section
-7.5). The routed figures, and those of ``jl2_tag_array``, are not yet
-measured.
+The margin is met in ``jl2_tag_array`` after routing, with a BC hold slack
+of +8.1 ps, where the earlier layout missed by 1.8 ps. ``jl2_data_ctrl`` and
+``jl2_mshr`` met it after global route in the first attempt and have no
+routed figure.
 
 7.5 Results
 -----------
 
-The units were started by ``make pnr-unit-<unit>`` on a copy of branch
-``pnr``, in the order of section 7.1, two at a time with at most four
-threads in all, on a machine shared with other work. The eight units whose
-RTL is unchanged run on the RTL of commit 5a065fd. ``jl2_req_pipe`` and
-``jl2_core_if`` are queued to run on the RTL of commit ee65a8f, which holds
-their cut, or on main's if main has changed them by then. No unit had
-finished routing when this section was written, so ``make pnr-report`` fails
-and has no routed figures yet. The state of every unit is listed below.
-Where a unit has passed global route, the table gives the flow's own figures
-after that step, with the timing repair after global route done and
-global-route parasitics: the worst setup and hold slack over both corners,
-the core area and utilization, and the standard cells.
+The units were run by ``make pnr-unit-<unit>`` on this release's RTL,
+three or four at a time with two threads each, on a machine shared with
+other work, and read by ``make pnr-report``. ``jl2_req_pipe`` and
+``jl2_core_if`` were first started on the RTL before the registered core
+grant, then stopped and started again on this release's RTL. Four units
+were routed, and each meets setup and hold at both corners with no router
+DRC violation. The other six were stopped unfinished, and for them the
+table gives the flow's setup slack after the last step that ended. The
+state of every unit is listed below.
 
-============== ==================================== ========== ========= ==================== ========
-Unit           State                                Setup      Hold      Core area            Cells
-============== ==================================== ========== ========= ==================== ========
-jl2_data_ctrl  stopped in detailed route, pass 1 at +666.3 ps  +10.3 ps  50,136.1 um2, 26.5%  43,455
-               14.4 GB, queued to run again alone
-jl2_mshr       in detailed route, pass 2 at 10%     +43.7 ps   +10.3 ps  9,510.9 um2, 42.8%   24,137
-               (9,141 violations)
-jl2_snoop      running, detailed placement, then    .          .         .                    .
-               clock tree running
-jl2_victim_buf waiting in the queue                 .          .         .                    .
-jl2_fabric_if  waiting in the queue                 .          .         .                    .
-jl2_inv_queue  waiting in the queue                 .          .         .                    .
-jl2_regs       waiting in the queue                 .          .         .                    .
-jl2_tag_array  waiting in the queue                 .          .         .                    .
-jl2_req_pipe   waiting in the queue                 .          .         .                    .
-jl2_core_if    waiting in the queue                 .          .         .                    .
-============== ==================================== ========== ========= ==================== ========
+============== ============================================ ======================== ====================== ==================== ======
+Unit           State                                        Setup WC / BC            Hold WC / BC           Core area            Cells
+============== ============================================ ======================== ====================== ==================== ======
+jl2_data_ctrl  not started
+jl2_mshr       reached global route, detailed route stopped +43.7 ps after global
+               unfinished                                   route
+jl2_snoop      not started
+jl2_victim_buf reached global route, detailed route stopped +815.7 ps after global
+               unfinished                                   route
+jl2_fabric_if  routed, 0 DRC                                +389.4 ps / +782.8 ps    +29.2 ps / +32.9 ps    2,314.9 um2, 48.5%   9,091
+jl2_inv_queue  routed, 0 DRC                                +161.4 ps / +294.5 ps    +68.6 ps / +47.2 ps    1,056.8 um2, 44.9%   3,896
+jl2_regs       routed, 0 DRC                                +558.3 ps / +870.3 ps    +85.3 ps / +45.7 ps    207.1 um2, 49.6%     961
+jl2_tag_array  routed, 0 DRC                                +1,592.5 ps / +1,674.5   +51.6 ps / +8.1 ps     8,507.8 um2, 21.7%   3,491
+                                                            ps
+jl2_req_pipe   reached clock tree, global route stopped     +130.8 ps after clock
+               unfinished                                   tree
+jl2_core_if    not started
+============== ============================================ ======================== ====================== ==================== ======
 
-Both units that reached global route routed it without overflow, and the
-repair after it ended with no setup or hold violation. In ``jl2_data_ctrl``
-it added one hold buffer, on ``rd_data0[130]``, which carries the 120 ps
-tile margin of section 7.4. In ``jl2_mshr`` it fixed 23 setup endpoints
-(-12.4 ps before it) and 151 hold endpoints with 135 buffers. The earlier
-layout in the flow's hierarchical mode had left ``jl2_mshr`` 98.0 ps short
-of setup after global route.
+The routed units have 0, 0, 0 and 6 macros and a WC power of 2.150 mW
+(``jl2_fabric_if``), 0.465 mW (``jl2_inv_queue``), 0.072 mW (``jl2_regs``)
+and 12.500 mW (``jl2_tag_array``). In the first attempt on the same RTL,
+``jl2_data_ctrl`` reached detailed route with +666.3 ps of setup and
++10.3 ps of hold slack after global route, at 50,136.1 um2 and 26.5%
+utilization, and was stopped at 14.4 GB.
 
 7.6 Run time and memory
 -----------------------
@@ -632,7 +630,10 @@ over an hour. The runs got about 0.6 to 0.7 of a core per thread on the
 shared machine. Detailed route held 7.4 GB in ``jl2_mshr`` and passed
 14.4 GB in ``jl2_data_ctrl`` within its first pass, when the memory of all
 layout runs together, sampled every minute, reached 21.2 GB.
-That run was stopped to keep the machine within its memory. The units now
+That run was stopped to keep the machine within its memory. In the second
+attempt, the first detailed route of ``jl2_mshr`` was killed at 5.7 GB when
+the machine ran out of memory, and was run again from its global route
+result. The units now
 run two at a time, and ``jl2_data_ctrl`` is run again from its global route
 last, alone.
 
