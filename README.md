@@ -177,7 +177,7 @@ Other runs, each with its target:
 
 | Run | Result |
 |---|---|
-| `make test` | 234 runs on nine builds: 233 passed, 1 failed (`tiny/rand_2c +IQ_LOAD`, listed), in `.ci/run` of 75c7e38 on two cores |
+| `make test` | 334 runs: 333 passed, 1 failed (`tiny/rand_2c +IQ_LOAD`, listed). The L2's ten builds gave 248 passed and the listed failure, among them the 15 system runs of `hnsys`, the home's testbench 79 passed and its unit tests 6 passed. Measured by `.ci/run` on a clean clone under `taskset -c 0,1` in 3,562 s (lint 54 s, test 3,470 s, elab 38 s), while layout runs and other builds loaded the other six processors; an earlier tree took 2,762 s the same way. The home's testbench now has 81 runs, all passing under `make hn-tb` |
 | `make model` (`HN_MODEL_THREADS=2`) | the five home node runs and four rumur runs pass with no error and no deadlock, each on two threads and within five minutes: `protocol_line` (3 caches, 1 line, 3 open at once, 72,964 states, 6 s), `protocol_pair` (2 caches, 2 lines, 2 open, 324,993 states, 33 s), `protocol_three` (3 caches, 2 lines, 1 open, 2 queue entries, 1,127,695 states, 202 s) and `pipeline` (1 replay slot, 187,520 states, 75 s). Every protocol run has split acknowledgements, store at grant and the fence model on. `protocol_three` leaves out two or more transactions open at once, and `pipeline` a second core request in the replay queue. The home node figures are in `doc/hn/models.rst` |
 | `make formal` (each job run alone with `make formal-<job>`, at most three at once) | RTL of ee65a8f. "No message for a queued line" proved by k-induction at depth 6 (`queued_step`, 132 s, base case in `all_bmc`). Single ownership, dirty data once and the MSHR retire bound are not proved, only bounded at depth 27 from reset (`open_bmc`, abc bmc3, time-out at 3,600 s). The harness invariants and home rules are bounded at depth 25 from reset (`all_bmc`, every assertion and invariant, abc bmc3, time-out at 3,600 s), and the home rules alone at depth 18 (`home_bmc`, time-out at 540 s). Seven of the nine covers are reached, and the M grant to cache 1 and the memory write are not reached in 31 steps (`reach`, time-out at 3,600 s). `make formal-sim` passes ten seeds. The induction and pdr jobs of the four properties, `open_pdr`, `base_bmc` and the step jobs of the three open properties were not run |
 | bound SVA | each of the four properties runs as a bound assertion in `make test`, and each was seen failing on a broken copy of this release's RTL, listed in `doc/verification.rst` section 6 |
@@ -188,7 +188,7 @@ Other runs, each with its target:
 | `make eqy` | the planted control is found different; the earlier results for rows 24 and 26 were false passes of eqy's sat strategy and are withdrawn (the target now uses the sby strategy); row 26 differs in four of five builds |
 | `make gls` | reset and read tests passed on the layout netlist of this release's RTL, with the registered core grant (`make synth-layout` then `make gls`, 123,002 cells): read compares 32 beats of 8 lines, 8 requests and 8 CompAcks, no wrong beat; reset finds no unknown control output in 2,265 cycles and reads 18 registers right |
 | `make miter-plru` | mutant row 26 proved unobservable on `jl2_plru` alone by abc pdr at 4 sets of 4 ways, 8 of 8 and 16 of 4, under an assumption argued in `doc/verification.rst` and not proved; the 128-set layout size was undecided after 20 minutes at frame 133 |
-| `make mutants` | 76 deliberate test bugs: 65 recorded killed, 2 survived (26, 47), 1 proved equivalent (153), 8 lost their lines (3, 11, 14, 23, 24, 39, 40, 97). The last whole run was release 1.0's (`.ci/run` of aa86204, every live row as recorded). Release 1.1's new rows were run one by one with `dv/mutants/run.sh`: 110, 112, 120, 130, 131 and 152 killed, 141 survived. In this release rows 17, 25, 30, 34, 41, 45, 50, 53, 55, 61, 81 and 90 were run again with `dv/mutants/run.sh` and gave their recorded result, and row 96 is killed by `large/snoop_bound +UPGRADE_STORM` (`dv/mutants/run.sh 96`; 34 cycles against 20 when run on past the checker). The test column now takes a seed (`config/test/seed`) and plusargs. On the RTL with the registered core grant, `dv/mutants/run.sh 141 92 154 155` killed 92 (`two/maint_pinned_miss`), 154 (`load_hit`) and 155 (`hit_rate`), and `dv/mutants/run.sh 141` killed 141 (`tiny/rand_2c/3`). Rows 11 and 24 lost their lines in that change |
+| `make mutants` | 76 deliberate test bugs: 65 recorded killed, 2 survived (26, 47), 1 proved equivalent (153), 8 lost their lines (3, 11, 14, 23, 24, 39, 40, 97). On this release's RTL `make mutants` (MUTANT_JOBS=3) ran 57 of the 67 live rows before it was stopped: 55 killed, including 92 and 141 where run, and 2 survived (26, 47), each as recorded. Not run on this RTL: rows 7, 60, 61, 80, 81, 82, 91, 92, 93, 94. Row 141 is killed by `tiny/rand_2c` seed 3, its seed in the table. Row 92 was killed on this RTL by `two/maint_pinned_miss` when run alone (`dv/mutants/run.sh 141 92 154 155`), which also killed the new rows 154 (`load_hit`) and 155 (`hit_rate`). Rows 11 and 24 lost their lines to the registered core grant, and row 153 is proved equivalent by `make miter` |
 
 ## Known issues
 
