@@ -269,12 +269,10 @@ Other runs, each with its target:
 - In mutant rows 90, 91, 94 and 95 a bound checker stops the run before
   the test's own check, so those checks were seen failing only with
   `+verilator+error+limit+1000`.
-- The whole mutant table has not been run on this or the previous
-  release's RTL. Rows 47, 95 and 100 (and 91, 92) change the main class
-  header of the Verilator model, so each recompiles the whole model
-  without help from the compiler cache. Rows 28, 47, 91, 92, 95 and 100,
-  which moved in release 1.1, and the rows on `jl2_req_decide.v` other
-  than 30, 34 and 50 were not run again.
+- The whole mutant table has not finished on this release's RTL. The run
+  of `make mutants` was stopped with rows 7, 60, 61, 80, 81, 82, 91, 92, 93, 94 not run. Rows 47, 95 and
+  100 (and 91, 92) change the main class header of the Verilator model, so
+  each recompiles the whole model without help from the compiler cache.
 - `fence_snoop` kills mutant 31 through the order of the line-loss notice
   and a load that finds its line still queued. With the mutant no load
   returned stale data, because the apply still won the pipeline slot.
