@@ -2591,6 +2591,12 @@ run.
 11.5 Mutants
 ------------
 
+On this release's RTL ``make mutants`` was run with three jobs on a shared
+machine and stopped before it finished. It ran 57 of the 67 live rows:
+55 were killed, each as recorded, and rows 26 and 47 survived as recorded
+(their reasons are below). Rows 7, 60, 61, 80, 81, 82, 91, 92, 93, 94 were not run. The results of
+earlier runs are kept below.
+
 The mutant table ``dv/mutants/mutants.tsv`` lists deliberate test bugs, one
 line of RTL each, with the line, the old and new text, the test that must
 catch it and the recorded result. Rows 1 to 30 were drawn once by
