@@ -188,7 +188,7 @@ Other runs, each with its target:
 | `make eqy` | the planted control is found different; the earlier results for rows 24 and 26 were false passes of eqy's sat strategy and are withdrawn (the target now uses the sby strategy); row 26 differs in four of five builds |
 | `make gls` | reset and read tests passed on the layout netlist of this release's RTL, with the registered core grant (`make synth-layout` then `make gls`, 123,002 cells): read compares 32 beats of 8 lines, 8 requests and 8 CompAcks, no wrong beat; reset finds no unknown control output in 2,265 cycles and reads 18 registers right |
 | `make miter-plru` | mutant row 26 proved unobservable on `jl2_plru` alone by abc pdr at 4 sets of 4 ways, 8 of 8 and 16 of 4, under an assumption argued in `doc/verification.rst` and not proved; the 128-set layout size was undecided after 20 minutes at frame 133 |
-| `make mutants` | 76 deliberate test bugs: 65 recorded killed, 2 survived (26, 47), 1 proved equivalent (153), 8 lost their lines (3, 11, 14, 23, 24, 39, 40, 97). On this release's RTL `make mutants` (MUTANT_JOBS=3) ran 57 of the 67 live rows before it was stopped: 55 killed, including 92 and 141 where run, and 2 survived (26, 47), each as recorded. Not run on this RTL: rows 7, 60, 61, 80, 81, 82, 91, 92, 93, 94. Row 141 is killed by `tiny/rand_2c` seed 3, its seed in the table. Row 92 was killed on this RTL by `two/maint_pinned_miss` when run alone (`dv/mutants/run.sh 141 92 154 155`), which also killed the new rows 154 (`load_hit`) and 155 (`hit_rate`). Rows 11 and 24 lost their lines to the registered core grant, and row 153 is proved equivalent by `make miter` |
+| `make mutants` | 76 deliberate test bugs: 65 recorded killed, 2 survived (26, 47), 1 proved equivalent (153), 8 lost their lines (3, 11, 14, 23, 24, 39, 40, 97). On this release's RTL `make mutants` (MUTANT_JOBS=3) ran 57 of the 67 live rows before it was stopped: 55 killed, among them 141, and 2 survived (26, 47), each as recorded. Not run on this RTL: rows 7, 60, 61, 80, 81, 82, 91, 92, 93, 94. Row 141 is killed by `tiny/rand_2c` seed 3, its seed in the table. Row 92 was killed on this RTL by `two/maint_pinned_miss` when run alone (`dv/mutants/run.sh 141 92 154 155`), which also killed the new rows 154 (`load_hit`) and 155 (`hit_rate`). Rows 11 and 24 lost their lines to the registered core grant, and row 153 is proved equivalent by `make miter` |
 
 ## Known issues
 
