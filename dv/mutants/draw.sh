@@ -70,11 +70,16 @@ pick() {
 }
 
 if [ ! -f "$table" ]; then
-  printf 'id\tline\tkind\ttest\told\tnew\tresult\n' > "$table"
+  {
+    echo '# ============================================================================'
+    echo '# mutants.tsv : deliberate test bugs, applied to RTL copies only'
+    echo '# ============================================================================'
+    printf 'id\tline\tkind\ttest\told\tnew\tresult\n'
+  } > "$table"
 fi
 # New rows are numbered from FIRST_ID when given, else after the last row
-next=$(awk -F'\t' 'NR > 1 && $1 > max {max = $1} END {print max + 0}' "$table")
+next=$(awk -F'\t' '$1 ~ /^[0-9]+$/ && $1 + 0 > max {max = $1 + 0} END {print max + 0}' "$table")
 [ -n "${FIRST_ID:-}" ] && next=$((FIRST_ID - 1))
 pick control $((count / 2))
 pick data $((count - count / 2))
-echo "$table: $(($(wc -l < "$table") - 1)) rows"
+echo "$table: $(grep -c '^[0-9]' "$table") rows"

@@ -12,9 +12,9 @@
 # not be applied or built, when its run hits the time limit, or when a row
 # has no recorded result. Rows recorded as survived are reported and do not
 # fail the run, because each stands in the known-issues list of the README.
-# Rows recorded as gone lost their line in a later change of the design, and
-# rows recorded as equivalent are proved by make eqy, make miter or make
-# formal-book, so neither is run.
+# Rows recorded as lost had their line removed by a later change of the
+# design, and rows recorded as equivalent are proved by make eqy, make miter
+# or make formal-book, so neither is run. Lines starting with # are comments.
 set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
@@ -25,8 +25,8 @@ cpu_min=${MUTANT_CPU_MIN:-60}
 wall_factor=${MUTANT_WALL_FACTOR:-10}
 mkdir -p "$out"
 ids=("$@")
-# Rows whose line is gone from the design stay in the table as history
-[ ${#ids[@]} -eq 0 ] && mapfile -t ids < <(awk -F'\t' 'NR > 1 && $7 != "gone" && $7 != "equivalent" {print $1}' "$table")
+# Rows that lost their line stay in the table as history
+[ ${#ids[@]} -eq 0 ] && mapfile -t ids < <(awk -F'\t' '$1 ~ /^[0-9]+$/ && $7 != "lost" && $7 != "equivalent" {print $1}' "$table")
 
 # Every copy compiles through the compiler cache of this tree, and each
 # mutant build is a make of its own
@@ -105,7 +105,7 @@ run_one() {
   case $? in
     0) ;;
     2)
-      echo "gone" > "$work/result"
+      echo "lost" > "$work/result"
       return
       ;;
     *)
@@ -213,5 +213,7 @@ for id in "${ids[@]}"; do
       ;;
   esac
 done
+# Rows not run, on a run of the whole table
+[ $# -eq 0 ] && awk -F'\t' '$1 ~ /^[0-9]+$/ && ($7 == "lost" || $7 == "equivalent") {print "mutant " $1 ": recorded as " $7 ", not run"}' "$table"
 echo "$killed killed, $survived survived, $bad not as recorded"
 [ $bad -eq 0 ]
