@@ -2615,7 +2615,7 @@ cycle watchdog is a kill. The target fails when a row differs from its
 recorded result, cannot be applied, does not build or hits its time limit,
 and when the row's test fails on the unmutated build. Rows 3 and 14 lost their lines when the victim-buffer
 pick moved into ``jl2_rr_pick`` and the P2 victim validity moved to the
-PLRU, so they keep the result "gone" and are not run. Rows 39 and 40 lost
+PLRU, so they are recorded as lost and are not run. Rows 39 and 40 lost
 theirs when the 64-cycle count of the LR hold left ``jl2_req_book``. Each
 MSHR opened by an LR counts its own hold from the same install, so the count
 of the book never ended a hold that was still running. Rows 60 and 61 were
@@ -2764,27 +2764,85 @@ install in ``jl2_mshr_entry`` (two lines) and in ``jl2_req_decide`` forced
 to the granted state, one at a time. So the test has not yet been seen to
 fail on lost dirty data.
 
-The results below come from the run of ``make mutants`` in ``.ci/run`` on
-a clean clone of commit aa86204, in which all 60 live rows ended as
-recorded. Rows 23 and 24 were proved by ``make formal-book`` and ``make
-miter`` and are not run by ``make mutants``.
+The table begins with a ruled banner that names its rows deliberate test
+bugs, followed by the column names. ``dv/mutants/run.sh`` and
+``dv/mutants/draw.sh`` skip lines that start with ``#``.
+
+The whole table was run on the RTL of commit bbbed11 by ``taskset -c 2-7
+env MUTANT_JOBS=3 make mutants``, from an empty compiler cache. The run used
+six processors of the 8-core host, which other jobs shared at load averages
+of 9 to 31. The target passed, and each of the 67 rows it runs ended as
+recorded. It took 13,839 s of wall time: 4,532 s for the seven unmutated
+builds, about 220 s for the 43 reference runs and 9,087 s for the mutant
+builds and runs. No run reached its processor-time or wall-clock limit.
+The results of all 76 rows are listed below.
 
 ========== ===== ===================================================================
 Result     Rows  Row numbers
 ========== ===== ===================================================================
-Killed     56    1, 2, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 15, 16, 17, 18, 19, 20, 21, 22, 25, 27, 28, 29, 30, 31, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82, 90, 91, 93, 94, 95, 97, 100
-Equivalent 2     23, 24
-Survived   4     26, 47, 92, 96
-Gone       4     3, 14, 39, 40
+Killed     65    1, 2, 4, 5, 6, 7, 8, 9, 10, 12, 13, 15, 16, 17, 18, 19, 20, 21, 22, 25, 27, 28, 29, 30, 31, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82, 90, 91, 92, 93, 94, 95, 96, 100, 110, 112, 120, 130, 131, 141, 152, 154, 155
+Survived   2     26, 47
+Equivalent 1     153
+Lost       8     3, 11, 14, 23, 24, 39, 40, 97
 ========== ===== ===================================================================
 
-Row 96, a survivor of that run, has since been pointed at the mode
-``+UPGRADE_STORM`` of snoop_bound and is killed by it (above).
+The first failure of each killed row is counted below by the check that
+reported it.
+
+=============================================== ===== ===========================================================
+First failure                                   Rows  Row numbers
+=============================================== ===== ===========================================================
+Check of the test (``TB ERROR``)                23    10, 15, 16, 19, 21, 25, 29, 30, 31, 33, 35, 36, 37, 38, 41, 50, 60, 61, 80, 81, 93, 100, 155
+Reference model                                 6     8, 18, 44, 55, 141, 152
+Coherence checker                               3     34, 42, 43
+Bound assertion of a unit                       20    2, 4, 5, 9, 12, 13, 17, 20, 27, 51, 52, 53, 54, 82, 91, 92, 95, 96, 120, 154
+``jl2_top_chk``, 20,000-cycle progress bound    6     6, 7, 22, 28, 110, 112
+``jl2_top_chk``, other checks                   7     1, 45, 46, 90, 94, 130, 131
+=============================================== ===== ===========================================================
+
+Row 141 is killed by ``tiny/rand_2c/3`` with a stale LOAD (reference model
+error in cycle 7476), and seed 2 of the same test passes with the row
+applied. Row 92 is killed by ``two/maint_pinned_miss``, where
+``jl2_mshr_chk`` (``a_one_line``) finds two MSHRs of one line. Rows 26 and
+47 survive as recorded, for the reasons given with the survivors below.
+Sixteen rows (2, 36, 38, 42, 43, 46, 47, 52, 60, 80, 93, 94, 95, 96, 100
+and 154) compiled most of the model again, with 232 to 566 s of processor
+time in the compiler against 2 to 104 s for the others. Row 2 was checked
+and changes the class header of ``jl2_top`` in the model, which every C++
+file includes (section 10.1).
+
+The previous whole run was that of release 1.0, in ``.ci/run`` on a clean
+clone of commit aa86204, where the 60 live rows of that time ended as
+recorded.
+
+The rows that lost their lines are listed below with the change that
+removed each line.
+
+==== ============================ ======= =============================================
+Row  Line                         Commit  Change that removed the line
+==== ============================ ======= =============================================
+3    ``jl2_victim_buf.v:107``     ffcc5b0 The victim-buffer pick moved into the
+                                          round-robin picker ``jl2_rr_pick``
+11   ``jl2_core_if.v:217``        ee65a8f Registered core grant and response slot
+                                          reservation
+14   ``jl2_req_decide.v:202``     2a98b85 The P2 victim validity moved to the PLRU
+23   ``jl2_req_book.v:120``       b020188 Area work on the request pipeline, which
+                                          removed the clear of the CLEAN flag at
+                                          retire (section 11.5.1)
+24   ``jl2_core_if.v:458``        ee65a8f Registered core grant and response slot
+                                          reservation
+39   ``jl2_req_book.v:88``        d71c63d The 64-cycle count of the LR hold left
+                                          ``jl2_req_book``
+40   ``jl2_req_book.v:88``        d71c63d The same change as row 39
+97   ``jl2_req_book.v:193``       b020188 Area work on the request pipeline, which
+                                          moved the pin compare to the line held by
+                                          the victim buffer
+==== ============================ ======= =============================================
 
 The area work on ``jl2_req_pipe`` (section 8 of the synthesis and layout
 document) removed the lines of rows 23 (section 11.5.1) and 97, the
 compare of a copied pin line against the lookup line, which is now made on
-the line that the victim buffer holds. Both are recorded as gone. The other
+the line that the victim buffer holds. Both are recorded as lost. The other
 rows on the pipeline files were moved to their new line numbers, each
 checked to hold its old text. One draw of two rows per changed file
 (``FIRST_ID=140 dv/mutants/draw.sh 2 jinju-l2 <file>``, the next file from
@@ -2823,7 +2881,7 @@ killed, as recorded.
 The registered core grant and response slot reservation of this release
 removed the lines of rows 11 (the push of a request granted in its
 acceptance cycle) and 24 (the reset value of a response-slot flag), which
-are recorded as gone. Three rows were placed by hand on the new logic.
+are recorded as lost. Three rows were placed by hand on the new logic.
 Row 153 sets one bit of the reset value of the free-slot counts of
 ``jl2_core_if``, as row 24 did, and is proved by ``make miter`` (the
 equivalent rows below). Row 154 lets P0 read the head of the core
@@ -2959,7 +3017,7 @@ pdr job ended without a result at its 1,200 s limit.
 
 The clear of ``clean_reg[m]`` at retire, the line of row 23, has since
 been removed from ``jl2_req_book``, because this invariant shows that it
-is never seen. Row 23 is recorded as gone. ``make formal-book`` still
+is never seen. Row 23 is recorded as lost. ``make formal-book`` still
 proves the three properties, now on the design without the clear.
 
 11.6 Gate-level tests

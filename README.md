@@ -188,7 +188,7 @@ Other runs, each with its target:
 | `make eqy` | the planted control is found different; the earlier results for rows 24 and 26 were false passes of eqy's sat strategy and are withdrawn (the target now uses the sby strategy); row 26 differs in four of five builds |
 | `make gls` | reset and read tests passed on the layout netlist of this release's RTL, with the registered core grant (`make synth-layout` then `make gls`, 123,002 cells): read compares 32 beats of 8 lines, 8 requests and 8 CompAcks, no wrong beat; reset finds no unknown control output in 2,265 cycles and reads 18 registers right |
 | `make miter-plru` | mutant row 26 proved unobservable on `jl2_plru` alone by abc pdr at 4 sets of 4 ways, 8 of 8 and 16 of 4, under an assumption argued in `doc/verification.rst` and not proved; the 128-set layout size was undecided after 20 minutes at frame 133 |
-| `make mutants` | 76 deliberate test bugs: 65 recorded killed, 2 survived (26, 47), 1 proved equivalent (153), 8 lost their lines (3, 11, 14, 23, 24, 39, 40, 97). On this release's RTL `make mutants` (MUTANT_JOBS=3) ran 57 of the 67 live rows before it was stopped: 55 killed, among them 141, and 2 survived (26, 47), each as recorded. Not run on this RTL: rows 7, 60, 61, 80, 81, 82, 91, 92, 93, 94. Row 141 is killed by `tiny/rand_2c` seed 3, its seed in the table. Row 92 was killed on this RTL by `two/maint_pinned_miss` when run alone (`dv/mutants/run.sh 141 92 154 155`), which also killed the new rows 154 (`load_hit`) and 155 (`hit_rate`). Rows 11 and 24 lost their lines to the registered core grant, and row 153 is proved equivalent by `make miter` |
+| `make mutants` | 76 deliberate test bugs. The whole table was run on this release's RTL (commit bbbed11) by `taskset -c 2-7 env MUTANT_JOBS=3 make mutants`, which passed with all 67 rows it runs as recorded: 65 killed, 2 survived (26 and 47, listed below). Row 141 is killed by `tiny/rand_2c/3` and row 92 by `two/maint_pinned_miss`. Not run: 1 equivalent (153, proved by `make miter`) and 8 lost, their lines removed by later changes (3, 11, 14, 23, 24, 39, 40, 97). The run took 13,839 s of wall time from an empty compiler cache on six processors of a shared 8-core host |
 
 ## Known issues
 
@@ -269,10 +269,12 @@ Other runs, each with its target:
 - In mutant rows 90, 91, 94 and 95 a bound checker stops the run before
   the test's own check, so those checks were seen failing only with
   `+verilator+error+limit+1000`.
-- The whole mutant table has not finished on this release's RTL. The run
-  of `make mutants` was stopped with rows 7, 60, 61, 80, 81, 82, 91, 92, 93, 94 not run. Rows 47, 95 and
-  100 (and 91, 92) change the main class header of the Verilator model, so
-  each recompiles the whole model without help from the compiler cache.
+- `make mutants` took 3 h 51 min on six processors of a shared host, so
+  it stays outside CI. Rows 2, 36, 38, 42, 43, 46, 47, 52, 60, 80, 93, 94,
+  95, 96, 100 and 154 each compiled most of the Verilator model again (232
+  to 566 s of processor time, against at most 104 s for every other row).
+  Row 2 was checked and changes a class header, which every C++ file
+  includes, so the compiler cache cannot help.
 - `fence_snoop` kills mutant 31 through the order of the line-loss notice
   and a load that finds its line still queued. With the mutant no load
   returned stale data, because the apply still won the pipeline slot.
