@@ -188,7 +188,7 @@ Other runs, each with its target:
 | `make eqy` | the planted control is found different; the earlier results for rows 24 and 26 were false passes of eqy's sat strategy and are withdrawn (the target now uses the sby strategy); row 26 differs in four of five builds |
 | `make gls` | reset and read tests passed on the layout netlist of this release's RTL, with the registered core grant (`make synth-layout` then `make gls`, 123,002 cells): read compares 32 beats of 8 lines, 8 requests and 8 CompAcks, no wrong beat; reset finds no unknown control output in 2,265 cycles and reads 18 registers right |
 | `make miter-plru` | mutant row 26 proved unobservable on `jl2_plru` alone by abc pdr at 4 sets of 4 ways, 8 of 8 and 16 of 4, under an assumption argued in `doc/verification.rst` and not proved; the 128-set layout size was undecided after 20 minutes at frame 133 |
-| `make mutants` | 76 deliberate test bugs. The whole table was run on this release's RTL (commit bbbed11) by `taskset -c 2-7 env MUTANT_JOBS=3 make mutants`, which passed with all 67 rows it runs as recorded: 65 killed, 2 survived (26 and 47, listed below). Row 141 is killed by `tiny/rand_2c/3` and row 92 by `two/maint_pinned_miss`. Not run: 1 equivalent (153, proved by `make miter`) and 8 lost, their lines removed by later changes (3, 11, 14, 23, 24, 39, 40, 97). The run took 13,839 s of wall time from an empty compiler cache on six processors of a shared 8-core host |
+| `make mutants` | 76 deliberate test bugs. The whole table was run on this release's RTL (commit bbbed11) by `taskset -c 2-7 env MUTANT_JOBS=3 make mutants`, which passed with all 67 rows it runs as recorded: 65 killed, 2 survived (26 and 47, listed below). Row 141 is killed by `tiny/rand_2c/3` and row 92 by `two/maint_pinned_miss`. Not run: 1 equivalent (153, proved by `make miter`) and 8 lost, their lines removed by later changes (3, 11, 14, 23, 24, 39, 40, 97). The run took 13,839 s of wall time from an empty compiler cache on six processors of a shared 8-core host. The survivors 26 and 47 survived again under `dv/mutants/run.sh 26 47` on the tree of a149949 (same L2 RTL, `jl2_top_chk` with its reset check) |
 
 ## Known issues
 
