@@ -311,56 +311,38 @@ module jl2_top_chk #(
   endfunction
 
   // Waits cut short by a reset
-  bit rst_n_prev;
+  bit     rst_n_prev;
+  int     reset_opens;
+  longint reset_oldest[3];
+
+  function automatic void note_reset_wait(int kind, longint since, string what);
+    longint age;
+    age = cycle - since;
+    reset_opens++;
+    if (age > reset_oldest[kind]) reset_oldest[kind] = age;
+    if (age > longint'(RESET_WAIT))
+      fail($sformatf("reset with %s open for %0d cycles, bound %0d", what, age, RESET_WAIT));
+  endfunction
 
   function automatic void check_reset_waits();
-    longint oldest[3];
-    int     opens;
-    opens  = 0;
-    oldest = '{0, 0, 0};
+    reset_opens  = 0;
+    reset_oldest = '{0, 0, 0};
 
     for (int i = 0; i < 64; i++)
-    if (id_open_reg[i]) begin
-      opens++;
-      if (cycle - id_since[i] > oldest[0]) oldest[0] = cycle - id_since[i];
-      if (cycle - id_since[i] > longint'(RESET_WAIT))
-        fail($sformatf(
-             "reset with core request id %0d op %0d line 0x%0h open for %0d cycles, bound %0d",
-             i,
-             id_op[i],
-             id_line[i],
-             cycle - id_since[i],
-             RESET_WAIT
-             ));
-    end
+    if (id_open_reg[i])
+      note_reset_wait(0, id_since[i], $sformatf(
+                      "core request id %0d op %0d line 0x%0h", i, id_op[i], id_line[i]));
 
     for (int t = 0; t < TXNS; t++)
-    if (txn_phase[t] != TXN_IDLE) begin
-      opens++;
-      if (cycle - txn_since[t] > oldest[1]) oldest[1] = cycle - txn_since[t];
-      if (cycle - txn_since[t] > longint'(RESET_WAIT))
-        fail($sformatf(
-             "reset with fabric txn %0d line 0x%0h open for %0d cycles, bound %0d",
-             t,
-             txn_line[t],
-             cycle - txn_since[t],
-             RESET_WAIT
-             ));
-    end
+    if (txn_phase[t] != TXN_IDLE)
+      note_reset_wait(1, txn_since[t], $sformatf("fabric txn %0d line 0x%0h", t, txn_line[t]));
 
     for (int s = 0; s < 256; s++)
-    if (snp_open[s]) begin
-      opens++;
-      if (cycle - snp_since[s] > oldest[2]) oldest[2] = cycle - snp_since[s];
-      if (cycle - snp_since[s] > longint'(RESET_WAIT))
-        fail($sformatf(
-             "reset with snoop id %0d open for %0d cycles, bound %0d", s, cycle - snp_since[s],
-             RESET_WAIT));
-    end
+    if (snp_open[s]) note_reset_wait(2, snp_since[s], $sformatf("snoop id %0d", s));
 
-    if (opens > 0)
+    if (reset_opens > 0)
       $display("%m cycle %0d: reset with %0d open, oldest request %0d, txn %0d, snoop %0d cycles",
-               cycle, opens, oldest[0], oldest[1], oldest[2]);
+               cycle, reset_opens, reset_oldest[0], reset_oldest[1], reset_oldest[2]);
   endfunction
 
   initial begin
