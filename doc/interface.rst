@@ -338,7 +338,8 @@ state and ``rst_n``, never on another input in the same cycle. It is gated
 with ``rst_n``, so it is already low in the first cycle of a reset that
 arrives in mid-traffic. It is low during reset, during
 the tag-clearing walk that follows reset (section 9), from the acceptance of
-a FENCE to its response, and while the two-entry input queue is full.
+a FENCE until the FENCE has completed and its response is queued (section
+7.2), and while the two-entry input queue is full.
 
 A response transfer takes place in a cycle in which
 ``s_core_rsp_valid`` and ``s_core_rsp_ready`` are both high. The cache holds
@@ -697,16 +698,23 @@ in E, O or M, and no S beside E or M) treat it as I.
 7.2 FENCE
 ---------
 
-A FENCE is a full barrier. From its acceptance the core interface accepts
-nothing else. Once every earlier request has read its data and handed its
-response to the response buffer, the FENCE marks the entries then in the
-queue, and it responds when the marked entries have been applied and the
-earlier responses have left the port. Entries queued after the mark are not
+A FENCE is a full barrier. From its acceptance until its response is
+queued behind the earlier responses the core interface accepts nothing
+else. Once every earlier request has read its data and handed its response
+to the response buffer, the FENCE marks the entries then in the queue. When
+the marked entries have been applied, its response is queued, and it leaves
+the port after the earlier responses. Entries queued after the mark are not
 waited for. Marking after the earlier reads, not at acceptance, catches
 invalidations that arrived while an earlier load was still outstanding. This
 is the invalidate-queue and barrier behaviour of the paper on memory
 barriers as a hardware view for software hackers (sections 4.2 and 4.3),
 with one full barrier in place of the read and write barriers.
+
+While ``s_core_rsp_ready`` is held low, a later request, another FENCE
+included, can be accepted while the FENCE response still waits at the port.
+The barrier holds, because responses leave the response buffer in the order
+they enter it and nothing is accepted before the marked entries are
+applied.
 
 7.3 Stale reads
 ---------------
