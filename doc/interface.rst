@@ -799,9 +799,9 @@ buffer                           slot still holds the data of a CLEAN
 ================================ ==========================================================
 
 An SC must succeed when the same cache accepted an LR to the same line
-earlier, no other LR, SC, CLEAN or INVAL of that cache was accepted in
-between, and between the LR's acceptance and the SC's response the cache
-received no snoop for the line and gave no notice for it. Otherwise either
+earlier and, from the LR's acceptance to the SC's response, no other LR, SC,
+CLEAN or INVAL of that cache was outstanding, no snoop for the line was
+received or answered, and no notice for it was given. Otherwise either
 outcome is allowed, but a successful SC must follow its LR with no write of
 another cache to the line in between.
 
