@@ -813,10 +813,10 @@ active low. While ``rst_n`` is low, all valid, ready and credit outputs are
 low, ``s_apb_pready`` and ``irq`` are low, and inputs are ignored. Reset
 discards all lines, dirty ones included, all MSHR, victim, snoop and
 invalidation-queue entries, the LR reservation, the credit counters and the
-error registers. Because dirty lines are lost and the home's directory still
-lists the cache, the testbench resets all caches and the home together. A
-cache reset alone answers later snoops with SnpResp I and drops answers to
-transactions it no longer has as protocol errors (RSP_NOMATCH, DAT_NOMATCH).
+error registers. The caches and the home must be reset together, because
+reset loses dirty lines that the home's directory still lists. A reset of
+one cache alone is not supported, because neither its outbound credits nor
+the home's open transactions with it are recovered.
 
 In the first cycle after ``rst_n`` rises the cache begins to count outbound
 credits, the APB port works normally, and a walk writes all sets of both tag

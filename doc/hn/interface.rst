@@ -856,10 +856,12 @@ most SF_SETS / 4 + 8 cycles after ``rst_n`` rises. Until then no inbound
 credit is returned, and any message that arrives is IN_OVF. Once READY is 1
 the initial credits of section 5.1 are returned and traffic starts.
 
-A reset of the home alone drops all lines it tracks, while the caches keep
-theirs and the memory may still answer old bursts. The testbench therefore
-resets the caches, the mesh, the memory model and the home together, as for
-the L2.
+The home, the caches, the mesh and the memory must be reset together. A
+reset of the home alone drops all lines it tracks, while the caches keep
+theirs and the memory may still answer old bursts. A reset of one cache
+alone is not supported either, because the home does not give that cache
+its initial credits again, and the home's open transactions with it end
+only with a CompAck or Writeback data that the cache no longer sends.
 
 12 Registers
 ============
