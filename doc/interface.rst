@@ -256,8 +256,9 @@ CLEAN          7    JL2_OP_CLEAN
 INVAL          8    JL2_OP_INVAL
 ============== ==== ==============
 
-The size field takes the codes below. Other codes are answered ERROR where
-the operation uses the size.
+The size field takes the codes below. A LOAD, AMO, LR or SC with another
+code, or with a size that its operation does not take (section 5.2), is
+answered ERROR. STORE, PREFETCH_W, FENCE, CLEAN and INVAL ignore the size.
 
 ====== ==== ============
 Bytes  Code Define
@@ -375,14 +376,17 @@ SC           4 or 8, aligned  Writes the operand only if the   OKAY, or SC_FAIL,
                               becomes M. Always clears the
                               reservation. Without the
                               reservation nothing is sent
-PREFETCH_W   ``addr[5:0]``    Gains E or M, or is dropped      OKAY, no data
-             ignored          with no effect (section 5.2)
-FENCE        ignored          Full barrier (section 7.2)       OKAY, no data
-CLEAN        ``addr[5:0]``    Gains E or M. An M line is       OKAY, no data
-             ignored          written back and kept in E
-INVAL        ``addr[5:0]``    Gains E or M. An M line is       OKAY, no data
-             ignored          written back, an E line evicted
-                              clean. The line ends in I
+PREFETCH_W   size and         Gains E or M, or is dropped      OKAY, no data
+             ``addr[5:0]``    with no effect (section 5.2)
+             ignored
+FENCE        size and         Full barrier (section 7.2)       OKAY, no data
+             address ignored
+CLEAN        size and         Gains E or M. An M line is       OKAY, no data
+             ``addr[5:0]``    written back and kept in E
+             ignored
+INVAL        size and         Gains E or M. An M line is       OKAY, no data
+             ``addr[5:0]``    written back, an E line evicted
+             ignored          clean. The line ends in I
 ============ ================ ================================ ===================
 
 PREFETCH_W is a hint. When it would have to wait, because no MSHR, way of
