@@ -397,7 +397,8 @@ on the whole coherence domain, because gaining E or M removes every other
 copy. Once the Writeback data of a CLEAN has reached the home, memory holds
 the line's value and this cache keeps it in E, or in S or I when a snoop
 crossed the CLEAN (section 6.3). When an INVAL answers OKAY no cache holds
-the line, and memory holds its value once the Writeback data has arrived.
+the line and the line-loss notice of the line has been given, and memory
+holds its value once the Writeback data has arrived.
 The OKAY of a CLEAN or INVAL is given when the line has reached its final
 local state with its fabric message posted, not when the message has left.
 
