@@ -531,8 +531,12 @@ The messages, their senders and their causes are listed below.
 Message         Link         Sent when
 =============== ============ ========================================================
 ReadShared      ``m_req``    A LOAD misses. ``txn`` is the MSHR
-ReadUnique      ``m_req``    An operation that gains E or M misses, or an Upgrade
-                             is still unsent when its line is invalidated
+ReadUnique      ``m_req``    An operation that gains E or M misses, or it replaces
+                             an Upgrade not yet sent when the notice that
+                             invalidates the Upgrade's line is given. An Upgrade
+                             on ``m_req`` in the cycle of that notice stays an
+                             Upgrade, which the home answers with data (section
+                             6.5, rule 4)
 Upgrade         ``m_req``    An operation that gains E or M finds S or O
 Writeback       ``m_req``    A victim in O or M leaves (``txn`` = 32 + *v*,
                              ``retain`` = 0), or a CLEAN finds M (``txn`` = MSHR,
@@ -624,6 +628,9 @@ E, O or M                                     Snoop op through the request pipel
                                               per section 6.3
 In the victim buffer                          The victim buffer answers per section 6.3
 ============================================= =================================================
+
+A snoop op that invalidates the line gives its line-loss notice before its
+SnpResp is on ``m_rsp``.
 
 Every snoop is answered within 20 cycles of its acceptance, not counting
 cycles in which ``m_rsp`` has no credit, with all MSHRs busy and hits
