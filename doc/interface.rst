@@ -832,10 +832,12 @@ the home's open transactions with it are recovered.
 
 In the first cycle after ``rst_n`` rises the cache begins to count outbound
 credits, the APB port works normally, and a walk writes all sets of both tag
-copies to I, one set per cycle. Until the walk has ended,
-``s_core_req_ready`` is low, no inbound credit is returned, and STATUS.READY
-reads 0. When it ends, STATUS.READY reads 1, ``s_core_req_ready`` rises and
-the inbound credits of section 6.1 are returned, one per cycle per link. The
+copies to I, one set per cycle, which takes SETS cycles. Until the walk has
+ended, ``s_core_req_ready`` is low, no inbound credit is returned, and
+STATUS.READY reads 0. Counting the first cycle with ``rst_n`` high as cycle
+1, the walk ends in cycle SETS, STATUS.READY reads 1 from cycle SETS + 1,
+``s_core_req_ready`` rises in cycle SETS + 2, and the inbound credits of
+section 6.1 are returned from cycle SETS + 3, one per cycle per link. The
 core may present a request in any cycle, and the first is accepted in the
 first cycle in which ``s_core_req_ready`` is high.
 
