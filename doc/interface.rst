@@ -897,6 +897,30 @@ ERR_ADDR_HI [PADDR_WIDTH-33:0]               Byte address bits [PADDR_WIDTH-1:32
 IRQ_ENABLE  [5:0]                            One enable per error type, bit type − 1
 =========== ================== ============= ========================================
 
+STATUS returns the counts of the cycle of the access. The entries that each
+field counts are listed below.
+
+============= ================================================================
+Field         Counts
+============= ================================================================
+OUTSTANDING   A core request, from the cycle after its acceptance through the
+              cycle of its last response transfer
+MSHRS_BUSY    An MSHR until it retires. The count falls at the earliest in
+              the cycle in which its CompAck is on ``m_rsp``. The MSHR of a
+              CLEAN is counted until its victim entry has freed
+VICTIMS_BUSY  A victim entry, at least through the cycle in which its last
+              message (EvictClean or Writeback data beat) is on its link
+IQ_ENTRIES    An invalidation-queue entry, until it is applied or dropped
+IDLE          1 when the four counts above are 0 and no snoop entry is busy.
+              A snoop entry is busy from the second cycle after the snoop
+              arrives on ``s_snp`` through the cycle before its last message
+              (SnpResp or snoop data beat) is on its link
+============= ================================================================
+
+A count can therefore fall in the cycle in which the last message of its
+entry is on its link, and IDLE can read 1 while a snoop that arrived in the
+two cycles before is still to be answered.
+
 ERR_INFO, ERR_ADDR and ERR_ADDR_HI capture an error that occurs while
 ERR_STATUS reads all zero and keep it until the next such capture. Among
 errors of one cycle, an error of the fabric interface (CRD_OVF, IN_OVF) is
