@@ -944,16 +944,23 @@ Type Name           Cause                                                      F
                     that link's counter at 15
 2    IN_OVF         A message arrives on ``s_snp``, ``s_rsp`` or ``s_dat``     None
                     without a credit
-3    RSP_NOMATCH    An ``s_rsp`` message names no MSHR or victim entry waiting None
-                    for it
-4    DAT_NOMATCH    An ``s_dat`` beat names no MSHR waiting for data           None
-5    BAD_STATE      Grant data or UpgradeGrant in a state the request cannot   MSHR answers ERROR
-                    take
+3    RSP_NOMATCH    An ``s_rsp`` message whose ``txn`` and ``line`` do not     None
+                    both match an MSHR or victim entry waiting for that
+                    message
+4    DAT_NOMATCH    An ``s_dat`` beat whose ``txn`` and ``line`` do not both   None
+                    match an MSHR waiting for that beat. A repeated beat of
+                    one grant is DAT_NOMATCH
+5    BAD_STATE      Grant data in a state other than S or E for a ReadShared   MSHR answers ERROR
+                    or other than E or M for any other request, two beats of
+                    one grant in different states, or an UpgradeGrant in a
+                    state other than E or M
 6    UPG_LOST       An UpgradeGrant for an Upgrade whose line was invalidated  MSHR answers ERROR
                     after it was sent
 ==== ============== ========================================================== ==================
 
-An MSHR hit by an error installs nothing, answers its own request and the
-requests waiting on it with ERROR, sends CompAck, and retires. Requests that
-reach the line afterwards start a new miss. ERR_ADDR holds the line address
-carried by the offending message.
+An MSHR hit by an error installs nothing, answers its own request with
+ERROR, sends CompAck, and retires. A request of the line accepted before
+that CompAck is answered ERROR or, like every request accepted after it,
+performed on the line as the error left it, which can start a new miss.
+ERR_ADDR holds the line address carried by the offending message. For
+CRD_OVF, whose credit carries no line, ERR_ADDR and ERR_ADDR_HI read 0.
