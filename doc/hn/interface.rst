@@ -833,12 +833,13 @@ MEM_WR       Requester of the Writeback, or 0 for a back-invalidation, and
              the line written
 ============ =========================================================
 
-Among errors of one cycle, the one first in the order CRD_OVF, IN_OVF,
-BAD_SRC, BAD_SLICE, BAD_OP, RSP_NOMATCH, DAT_NOMATCH, MEM_RD, MEM_WR is
-captured (the errors of the link checks before those of the trackers).
-Every error also
-fires an assertion of the home's bound checker, which the error tests
-expect and other tests treat as a failure.
+Errors of one cycle are those whose message or credit arrives, or whose
+memory response (R beat or B response) is taken, in that cycle. Among them
+the one first in the order CRD_OVF, IN_OVF, BAD_SRC, BAD_SLICE, BAD_OP,
+RSP_NOMATCH, DAT_NOMATCH, MEM_RD, MEM_WR is captured (the errors of the link
+checks before those of the trackers). Every error also fires an assertion
+of the home's bound checker, which the error tests expect and other tests
+treat as a failure.
 
 11 Reset
 ========
