@@ -256,8 +256,9 @@ CLEAN          7    JL2_OP_CLEAN
 INVAL          8    JL2_OP_INVAL
 ============== ==== ==============
 
-The size field takes the codes below. Other codes are answered ERROR where
-the operation uses the size.
+The size field takes the codes below. A LOAD, AMO, LR or SC with another
+code, or with a size that its operation does not take (section 5.2), is
+answered ERROR. STORE, PREFETCH_W, FENCE, CLEAN and INVAL ignore the size.
 
 ====== ==== ============
 Bytes  Code Define
@@ -338,7 +339,8 @@ state and ``rst_n``, never on another input in the same cycle. It is gated
 with ``rst_n``, so it is already low in the first cycle of a reset that
 arrives in mid-traffic. It is low during reset, during
 the tag-clearing walk that follows reset (section 9), from the acceptance of
-a FENCE to its response, and while the two-entry input queue is full.
+a FENCE until the FENCE has completed and its response is queued (section
+7.2), and while the two-entry input queue is full.
 
 A response transfer takes place in a cycle in which
 ``s_core_rsp_valid`` and ``s_core_rsp_ready`` are both high. The cache holds
@@ -374,14 +376,17 @@ SC           4 or 8, aligned  Writes the operand only if the   OKAY, or SC_FAIL,
                               becomes M. Always clears the
                               reservation. Without the
                               reservation nothing is sent
-PREFETCH_W   ``addr[5:0]``    Gains E or M, or is dropped      OKAY, no data
-             ignored          with no effect (section 5.2)
-FENCE        ignored          Full barrier (section 7.2)       OKAY, no data
-CLEAN        ``addr[5:0]``    Gains E or M. An M line is       OKAY, no data
-             ignored          written back and kept in E
-INVAL        ``addr[5:0]``    Gains E or M. An M line is       OKAY, no data
-             ignored          written back, an E line evicted
-                              clean. The line ends in I
+PREFETCH_W   size and         Gains E or M, or is dropped      OKAY, no data
+             ``addr[5:0]``    with no effect (section 5.2)
+             ignored
+FENCE        size and         Full barrier (section 7.2)       OKAY, no data
+             address ignored
+CLEAN        size and         Gains E or M. An M line is       OKAY, no data
+             ``addr[5:0]``    written back and kept in E
+             ignored
+INVAL        size and         Gains E or M. An M line is       OKAY, no data
+             ``addr[5:0]``    written back, an E line evicted
+             ignored          clean. The line ends in I
 ============ ================ ================================ ===================
 
 PREFETCH_W is a hint. When it would have to wait, because no MSHR, way of
@@ -392,7 +397,8 @@ on the whole coherence domain, because gaining E or M removes every other
 copy. Once the Writeback data of a CLEAN has reached the home, memory holds
 the line's value and this cache keeps it in E, or in S or I when a snoop
 crossed the CLEAN (section 6.3). When an INVAL answers OKAY no cache holds
-the line, and memory holds its value once the Writeback data has arrived.
+the line and the line-loss notice of the line has been given, and memory
+holds its value once the Writeback data has arrived.
 The OKAY of a CLEAN or INVAL is given when the line has reached its final
 local state with its fabric message posted, not when the message has left.
 
@@ -525,8 +531,12 @@ The messages, their senders and their causes are listed below.
 Message         Link         Sent when
 =============== ============ ========================================================
 ReadShared      ``m_req``    A LOAD misses. ``txn`` is the MSHR
-ReadUnique      ``m_req``    An operation that gains E or M misses, or an Upgrade
-                             is still unsent when its line is invalidated
+ReadUnique      ``m_req``    An operation that gains E or M misses, or it replaces
+                             an Upgrade not yet sent when the notice that
+                             invalidates the Upgrade's line is given. An Upgrade
+                             on ``m_req`` in the cycle of that notice stays an
+                             Upgrade, which the home answers with data (section
+                             6.5, rule 4)
 Upgrade         ``m_req``    An operation that gains E or M finds S or O
 Writeback       ``m_req``    A victim in O or M leaves (``txn`` = 32 + *v*,
                              ``retain`` = 0), or a CLEAN finds M (``txn`` = MSHR,
@@ -619,6 +629,9 @@ E, O or M                                     Snoop op through the request pipel
 In the victim buffer                          The victim buffer answers per section 6.3
 ============================================= =================================================
 
+A snoop op that invalidates the line gives its line-loss notice before its
+SnpResp is on ``m_rsp``.
+
 Every snoop is answered within 20 cycles of its acceptance, not counting
 cycles in which ``m_rsp`` has no credit, with all MSHRs busy and hits
 streaming. A snoop that hits the line clears an LR reservation on it.
@@ -697,16 +710,23 @@ in E, O or M, and no S beside E or M) treat it as I.
 7.2 FENCE
 ---------
 
-A FENCE is a full barrier. From its acceptance the core interface accepts
-nothing else. Once every earlier request has read its data and handed its
-response to the response buffer, the FENCE marks the entries then in the
-queue, and it responds when the marked entries have been applied and the
-earlier responses have left the port. Entries queued after the mark are not
+A FENCE is a full barrier. From its acceptance until its response is
+queued behind the earlier responses the core interface accepts nothing
+else. Once every earlier request has read its data and handed its response
+to the response buffer, the FENCE marks the entries then in the queue. When
+the marked entries have been applied, its response is queued, and it leaves
+the port after the earlier responses. Entries queued after the mark are not
 waited for. Marking after the earlier reads, not at acceptance, catches
 invalidations that arrived while an earlier load was still outstanding. This
 is the invalidate-queue and barrier behaviour of the paper on memory
 barriers as a hardware view for software hackers (sections 4.2 and 4.3),
 with one full barrier in place of the read and write barriers.
+
+While ``s_core_rsp_ready`` is held low, a later request, another FENCE
+included, can be accepted while the FENCE response still waits at the port.
+The barrier holds, because responses leave the response buffer in the order
+they enter it and nothing is accepted before the marked entries are
+applied.
 
 7.3 Stale reads
 ---------------
@@ -791,9 +811,9 @@ buffer                           slot still holds the data of a CLEAN
 ================================ ==========================================================
 
 An SC must succeed when the same cache accepted an LR to the same line
-earlier, no other LR, SC, CLEAN or INVAL of that cache was accepted in
-between, and between the LR's acceptance and the SC's response the cache
-received no snoop for the line and gave no notice for it. Otherwise either
+earlier and, from the LR's acceptance to the SC's response, no other LR, SC,
+CLEAN or INVAL of that cache was outstanding, no snoop for the line was
+received or answered, and no notice for it was given. Otherwise either
 outcome is allowed, but a successful SC must follow its LR with no write of
 another cache to the line in between.
 
@@ -805,17 +825,19 @@ active low. While ``rst_n`` is low, all valid, ready and credit outputs are
 low, ``s_apb_pready`` and ``irq`` are low, and inputs are ignored. Reset
 discards all lines, dirty ones included, all MSHR, victim, snoop and
 invalidation-queue entries, the LR reservation, the credit counters and the
-error registers. Because dirty lines are lost and the home's directory still
-lists the cache, the testbench resets all caches and the home together. A
-cache reset alone answers later snoops with SnpResp I and drops answers to
-transactions it no longer has as protocol errors (RSP_NOMATCH, DAT_NOMATCH).
+error registers. The caches and the home must be reset together, because
+reset loses dirty lines that the home's directory still lists. A reset of
+one cache alone is not supported, because neither its outbound credits nor
+the home's open transactions with it are recovered.
 
 In the first cycle after ``rst_n`` rises the cache begins to count outbound
 credits, the APB port works normally, and a walk writes all sets of both tag
-copies to I, one set per cycle. Until the walk has ended,
-``s_core_req_ready`` is low, no inbound credit is returned, and STATUS.READY
-reads 0. When it ends, STATUS.READY reads 1, ``s_core_req_ready`` rises and
-the inbound credits of section 6.1 are returned, one per cycle per link. The
+copies to I, one set per cycle, which takes SETS cycles. Until the walk has
+ended, ``s_core_req_ready`` is low, no inbound credit is returned, and
+STATUS.READY reads 0. Counting the first cycle with ``rst_n`` high as cycle
+1, the walk ends in cycle SETS, STATUS.READY reads 1 from cycle SETS + 1,
+``s_core_req_ready`` rises in cycle SETS + 2, and the inbound credits of
+section 6.1 are returned from cycle SETS + 3, one per cycle per link. The
 core may present a request in any cycle, and the first is accepted in the
 first cycle in which ``s_core_req_ready`` is high.
 
@@ -875,6 +897,30 @@ ERR_ADDR_HI [PADDR_WIDTH-33:0]               Byte address bits [PADDR_WIDTH-1:32
 IRQ_ENABLE  [5:0]                            One enable per error type, bit type − 1
 =========== ================== ============= ========================================
 
+STATUS returns the counts of the cycle of the access. The entries that each
+field counts are listed below.
+
+============= ================================================================
+Field         Counts
+============= ================================================================
+OUTSTANDING   A core request, from the cycle after its acceptance through the
+              cycle of its last response transfer
+MSHRS_BUSY    An MSHR until it retires. The count falls at the earliest in
+              the cycle in which its CompAck is on ``m_rsp``. The MSHR of a
+              CLEAN is counted until its victim entry has freed
+VICTIMS_BUSY  A victim entry, at least through the cycle in which its last
+              message (EvictClean or Writeback data beat) is on its link
+IQ_ENTRIES    An invalidation-queue entry, until it is applied or dropped
+IDLE          1 when the four counts above are 0 and no snoop entry is busy.
+              A snoop entry is busy from the second cycle after the snoop
+              arrives on ``s_snp`` through the cycle before its last message
+              (SnpResp or snoop data beat) is on its link
+============= ================================================================
+
+A count can therefore fall in the cycle in which the last message of its
+entry is on its link, and IDLE can read 1 while a snoop that arrived in the
+two cycles before is still to be answered.
+
 ERR_INFO, ERR_ADDR and ERR_ADDR_HI capture an error that occurs while
 ERR_STATUS reads all zero and keep it until the next such capture. Among
 errors of one cycle, an error of the fabric interface (CRD_OVF, IN_OVF) is
@@ -898,16 +944,23 @@ Type Name           Cause                                                      F
                     that link's counter at 15
 2    IN_OVF         A message arrives on ``s_snp``, ``s_rsp`` or ``s_dat``     None
                     without a credit
-3    RSP_NOMATCH    An ``s_rsp`` message names no MSHR or victim entry waiting None
-                    for it
-4    DAT_NOMATCH    An ``s_dat`` beat names no MSHR waiting for data           None
-5    BAD_STATE      Grant data or UpgradeGrant in a state the request cannot   MSHR answers ERROR
-                    take
+3    RSP_NOMATCH    An ``s_rsp`` message whose ``txn`` and ``line`` do not     None
+                    both match an MSHR or victim entry waiting for that
+                    message
+4    DAT_NOMATCH    An ``s_dat`` beat whose ``txn`` and ``line`` do not both   None
+                    match an MSHR waiting for that beat. A repeated beat of
+                    one grant is DAT_NOMATCH
+5    BAD_STATE      Grant data in a state other than S or E for a ReadShared   MSHR answers ERROR
+                    or other than E or M for any other request, two beats of
+                    one grant in different states, or an UpgradeGrant in a
+                    state other than E or M
 6    UPG_LOST       An UpgradeGrant for an Upgrade whose line was invalidated  MSHR answers ERROR
                     after it was sent
 ==== ============== ========================================================== ==================
 
-An MSHR hit by an error installs nothing, answers its own request and the
-requests waiting on it with ERROR, sends CompAck, and retires. Requests that
-reach the line afterwards start a new miss. ERR_ADDR holds the line address
-carried by the offending message.
+An MSHR hit by an error installs nothing, answers its own request with
+ERROR, sends CompAck, and retires. A request of the line accepted before
+that CompAck is answered ERROR or, like every request accepted after it,
+performed on the line as the error left it, which can start a new miss.
+ERR_ADDR holds the line address carried by the offending message. For
+CRD_OVF, whose credit carries no line, ERR_ADDR and ERR_ADDR_HI read 0.
