@@ -541,7 +541,7 @@ module jl2_core_if #(
   end
 
   assign outstanding = outstanding_reg;
-  assign m_core_inv_valid = inv_valid_reg;
+  assign m_core_inv_valid = inv_valid_reg & rst_n;
   assign m_core_inv_line = inv_line_reg;
 
 endmodule

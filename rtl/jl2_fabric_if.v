@@ -390,13 +390,13 @@ module jl2_fabric_if #(
     end
   end
 
-  assign m_req_valid  = m_req_valid_reg;
+  assign m_req_valid  = m_req_valid_reg & rst_n;
   assign m_req_op     = m_req_op_reg;
   assign m_req_txn    = m_req_txn_reg;
   assign m_req_line   = m_req_line_reg;
   assign m_req_src    = src_reg;
   assign m_req_retain = m_req_retain_reg;
-  assign m_rsp_valid  = m_rsp_valid_reg;
+  assign m_rsp_valid  = m_rsp_valid_reg & rst_n;
   assign m_rsp_op     = m_rsp_op_reg;
   assign m_rsp_txn    = m_rsp_txn_reg;
   assign m_rsp_line   = m_rsp_line_reg;
@@ -404,7 +404,7 @@ module jl2_fabric_if #(
   assign m_rsp_state  = m_rsp_state_reg;
   assign m_rsp_data   = m_rsp_data_reg;
   assign m_rsp_dirty  = m_rsp_dirty_reg;
-  assign m_dat_valid  = m_dat_valid_reg;
+  assign m_dat_valid  = m_dat_valid_reg & rst_n;
   assign m_dat_kind   = m_dat_kind_reg;
   assign m_dat_txn    = m_dat_txn_reg;
   assign m_dat_line   = m_dat_line_reg;

@@ -159,9 +159,9 @@ module jl2_fabric_in #(
     end
   end
 
-  assign s_snp_crd = s_snp_crd_reg;
-  assign s_rsp_crd = s_rsp_crd_reg;
-  assign s_dat_crd = s_dat_crd_reg;
+  assign s_snp_crd = s_snp_crd_reg & rst_n;
+  assign s_rsp_crd = s_rsp_crd_reg & rst_n;
+  assign s_dat_crd = s_dat_crd_reg & rst_n;
 
   // ==========================================================================
   // Inbound snoop and data, one register stage
