@@ -56,7 +56,10 @@ The units and their boundaries are listed below. Inbound messages are not
 registered in the fabric interface. They reach the request queue and the
 tracker file in their arrival cycle, so that a request is compared, an
 answer counted and a beat written in that cycle. Outbound messages are
-registered in the fabric interface, so each port is driven from a flop.
+registered in the fabric interface, so each message field is driven from a
+flop. Every valid and credit output is gated with ``rst_n`` after its flop,
+because a synchronously reset flop still holds its old value in the first
+cycle of reset.
 
 =================== ======================= ==================================================
 Unit                Modules                 Holds and does

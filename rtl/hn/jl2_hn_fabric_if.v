@@ -284,9 +284,9 @@ module jl2_hn_fabric_if #(
     end
   end
 
-  assign s_req_crd = req_crd_reg;
-  assign s_rsp_crd = rsp_crd_reg;
-  assign s_dat_crd = dat_crd_reg;
+  assign s_req_crd = req_crd_reg & rst_n;
+  assign s_rsp_crd = rsp_crd_reg & rst_n;
+  assign s_dat_crd = dat_crd_reg & rst_n;
 
   // ==========================================================================
   // Outbound links
@@ -378,12 +378,12 @@ module jl2_hn_fabric_if #(
     end
   end
 
-  assign m_snp_valid = m_snp_valid_reg;
+  assign m_snp_valid = m_snp_valid_reg & rst_n;
   assign m_snp_op    = m_snp_op_reg;
   assign m_snp_txn   = m_snp_txn_reg;
   assign m_snp_line  = m_snp_line_reg;
   assign m_snp_dst   = m_snp_dst_reg;
-  assign m_rsp_valid = m_rsp_valid_reg;
+  assign m_rsp_valid = m_rsp_valid_reg & rst_n;
   assign m_rsp_op    = m_rsp_op_reg;
   assign m_rsp_txn   = m_rsp_txn_reg;
   assign m_rsp_line  = m_rsp_line_reg;
@@ -437,7 +437,7 @@ module jl2_hn_fabric_if #(
     end
   end
 
-  assign m_dat_valid = m_dat_valid_reg;
+  assign m_dat_valid = m_dat_valid_reg & rst_n;
   assign m_dat_txn   = m_dat_txn_reg;
   assign m_dat_line  = m_dat_line_reg;
   assign m_dat_state = m_dat_state_reg;

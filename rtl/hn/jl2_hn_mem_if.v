@@ -102,7 +102,7 @@ module jl2_hn_mem_if #(
     end
   end
 
-  assign m_axi_arvalid = arvalid_reg;
+  assign m_axi_arvalid = arvalid_reg && rst_n;
   assign m_axi_arid    = arid_reg;
   assign m_axi_araddr  = {arline_reg, 6'b0};
   assign m_axi_arlen   = `JL2_HN_AXI_LEN;
@@ -154,7 +154,7 @@ module jl2_hn_mem_if #(
     end
   end
 
-  assign m_axi_awvalid = awvalid_reg;
+  assign m_axi_awvalid = awvalid_reg && rst_n;
   assign m_axi_awid    = awid_reg;
   assign m_axi_awaddr  = {awline_reg, 6'b0};
   assign m_axi_awlen   = `JL2_HN_AXI_LEN;
@@ -224,7 +224,7 @@ module jl2_hn_mem_if #(
     end
   end
 
-  assign m_axi_wvalid  = wvalid_reg;
+  assign m_axi_wvalid  = wvalid_reg && rst_n;
   assign m_axi_wdata   = wdata_reg;
   assign m_axi_wstrb   = {`JL2_HN_BEAT_BYTES{1'b1}};
   assign m_axi_wlast   = wlast_reg;

@@ -154,7 +154,7 @@ module jl2_hn_regs #(
     end
   end
 
-  assign irq = irq_reg;
+  assign irq = irq_reg & rst_n;
 
   // ==========================================================================
   // Read mux

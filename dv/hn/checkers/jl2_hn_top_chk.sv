@@ -178,10 +178,8 @@ module jl2_hn_top_chk #(
   // ==========================================================================
   // Reset
   // ==========================================================================
-  // Synchronous reset clears the port registers at the first edge, so the
-  // ports are checked from the second cycle of reset on.
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !(s_req_crd || s_rsp_crd || s_dat_crd ||
+  assert property (@(posedge clk) !rst_n |-> !(s_req_crd || s_rsp_crd || s_dat_crd ||
       m_snp_valid || m_rsp_valid || m_dat_valid || m_axi_arvalid || m_axi_rready ||
       m_axi_awvalid || m_axi_wvalid || m_axi_bready || irq))
   else $error("%m cycle %0d: a port accepts or offers a transfer in reset", cycle);
