@@ -392,7 +392,8 @@ of one set. When all ways of the set are reserved the request parks.
 The LR reservation is one line address and a valid bit. An LR sets it at the
 P3 where it performs, every SC clears it, and it is cleared by a snoop op or
 victim-buffer snoop that hits the line, by the line leaving the tags, and by
-reset. An SC without the reservation answers SC_FAIL at P3 and allocates
+reset. An SC waits for an open MSHR of its line like any other request.
+An SC without the reservation then answers SC_FAIL at P3 and allocates
 nothing. The AMO ALU computes the nine RISC-V functions at 32 or 64 bits at
 P4, on the beat after forwarding, and the result is registered for the push
 at P5. The response of an AMO carries the old beat.

@@ -508,11 +508,6 @@ module jl2_req_decide #(
             rsp_used       = 2'd1;
             tgt_done       = is_target;
             park_tgt_valid = 1'b0;
-          end else if (is_sc && !reserved) begin
-            rsp        = 1'b1;
-            rsp_status = `JL2_RSP_SC_FAIL;
-            rsp_used   = 2'd1;
-            lr_clear   = lr_valid;
           end else if (lk_hit && lk_clean) begin
             do_park(WAIT_RETIRE, widen_mshr(lk_idx));
           end else if (lk_hit && lk_error) begin
@@ -530,6 +525,15 @@ module jl2_req_decide #(
               park_tgt_valid = 1'b1;
               park_tgt_idx   = lk_idx;
             end
+          end else if (is_sc && !reserved) begin
+            // Tested after the MSHR branches, so that the SC waits behind an
+            // open miss of its line, which may be the miss of its LR.
+            rsp            = 1'b1;
+            rsp_status     = `JL2_RSP_SC_FAIL;
+            rsp_used       = 2'd1;
+            lr_clear       = lr_valid;
+            tgt_done       = is_target;
+            park_tgt_valid = 1'b0;
           end else if (!lk_hit && vb_moving) begin
             do_park(WAIT_NONE, {WIDX_W{1'b0}});
           end else if (!lk_hit && vb_hit) begin
