@@ -1,5 +1,5 @@
 // ============================================================================
-// tests_mshr_wait.svh : hits beside a full MSHR file, LOAD behind an LR
+// tests_mshr_wait.svh : requests waiting on MSHRs and parked ops
 // ============================================================================
 // verilator lint_off UNUSEDSIGNAL  // results of blocking core tasks are often not needed
 
@@ -231,5 +231,147 @@ task automatic t_lr_load_order();
   review_model_ok("lr_load_order");
 endtask
 `JL2_TEST(lr_load_order)
+
+// ============================================================================
+// park_reissue_order
+// ============================================================================
+// Both caches hold a line in S. Cache 0 fills its MSHRs with misses to
+// lines of the other set, the first with a merged LOAD, and sends a STORE to
+// the shared line, which finds no free MSHR and parks. The install of the
+// first miss wakes the STORE early, and because the merged LOAD still holds
+// the MSHR, the STORE parks again at P3. A LOAD of the shared line, followed
+// by hits to another line, is sent at a swept delay, so that in some round
+// it parks behind the waiting STORE and reissues at P0 in the cycle in which
+// the STORE parks again, with only other lines at P1 and P2. The LOAD must
+// return the stored bytes. The monitor counts the cycles in which a
+// reissued op of the line is at P0 while an older op of it parks at P3, and
+// those with no op of the line at P1 or P2.
+localparam int PR_DELAY_MIN = 70;  // cycles from the first miss to the LOAD
+localparam int PR_DELAY_MAX = 100;
+localparam int PR_HITS = 3;  // hits sent behind the LOAD
+
+`define JL2_PR_PIPE jl2_tb_top.g_cache[0].g_on.u_dut.u_req_pipe
+
+line_t pr_line;
+int    pr_meets;  // reissues of pr_line at P0 while an older op of it parks at P3
+int    pr_alone;  // the same, with no op of pr_line at P1 or P2
+
+always @(posedge clk) begin
+  if (rst_n && `JL2_PR_PIPE.p3_parks && `JL2_PR_PIPE.sel_rq &&
+      line_t'(`JL2_PR_PIPE.p3_line) == pr_line &&
+      line_t'(`JL2_PR_PIPE.rq_iss_addr[PADDR_WIDTH-1:6]) == pr_line &&
+      `JL2_PR_PIPE.rq_p3_younger[`JL2_PR_PIPE.rq_iss_idx]) begin
+    pr_meets++;
+    if (!(`JL2_PR_PIPE.p1_valid_reg && line_t'(`JL2_PR_PIPE.p1_line) == pr_line) &&
+        !(`JL2_PR_PIPE.p2_valid_reg && line_t'(`JL2_PR_PIPE.p2_line) == pr_line))
+      pr_alone++;
+  end
+end
+
+task automatic pr_round(int round, int delay, ref int rounds_met, ref int rounds_alone);
+  string        what;
+  line_t        line;
+  line_t        hit_line;
+  line_t        other;
+  line_data_t   d;
+  line_data_t   hit_data;
+  line_data_t   want;
+  beat_t        w;
+  bit           beat;
+  bit   [  2:0] st;
+  int           t_miss[$];
+  int           t_hit [$];
+  int           t_st;
+  int           t_ld;
+  int           t;
+  core_result_t r;
+  core_result_t r_ld;
+  longint       start;
+  longint       since;
+
+  what = $sformatf("park_reissue_order LOAD %0d cycles after the first miss", delay);
+  line = line_at(300 + 2 * round, 0);
+  hit_line = line_at(301 + 2 * round, 0);
+  load(1, addr_of(line), 1, d, st);
+  expect_ok(st, {what, ": load of cache 1"});
+  load(0, addr_of(line), 1, d, st);
+  expect_ok(st, {what, ": load of cache 0"});
+  load(0, addr_of(hit_line), 1, hit_data, st);
+  expect_ok(st, {what, ": load of the hit line"});
+  wait_quiet();
+
+  // Every MSHR busy, the first with a merged LOAD, then the STORE
+  cfg.home_random = 0;
+  cfg.home_latency = 80;
+  start = cycle;
+  for (int m = 0; m < MSHRS; m++) begin
+    other = line_at(400 + round * MSHRS + m, 1);
+    nb_load(0, addr_of(other), 1, t);
+    t_miss.push_back(t);
+    if (m == 0) begin
+      nb_load(0, addr_of(other, 1), 1, t);
+      t_miss.push_back(t);
+    end
+  end
+  beat = 1'(round % 2);
+  w = rand_beat();
+  want = put_beat(d, beat, w);
+  pr_line = line;
+  pr_meets = 0;
+  pr_alone = 0;
+  since = cycle;
+  nb_store(0, addr_of(line, beat), w, ALL_BYTES, t_st);
+
+  // LOAD of the line, hits of another line behind it
+  if (cycle < start + delay) wait_cycles(int'(start + delay - cycle));
+  nb_load(0, addr_of(line, 1 - beat), 1, t_ld);
+  for (int n = 0; n < PR_HITS; n++) begin
+    nb_load(0, addr_of(hit_line, n % 2), 1, t);
+    t_hit.push_back(t);
+  end
+
+  foreach (t_miss[n]) begin
+    wait_ticket(t_miss[n], r);
+    expect_ok(r.status, $sformatf("%s: miss %0d", what, n));
+  end
+  wait_ticket(t_st, r);
+  expect_ok(r.status, {what, ": STORE"});
+  wait_ticket(t_ld, r_ld);
+  expect_ok(r_ld.status, {what, ": LOAD behind the STORE"});
+  check_line(r_ld.data, want, {what, ": LOAD behind the STORE"});
+  foreach (t_hit[n]) begin
+    wait_ticket(t_hit[n], r);
+    expect_ok(r.status, $sformatf("%s: hit %0d", what, n));
+    check_line(r.data, hit_data, $sformatf("%s: hit %0d", what, n));
+  end
+  wait_quiet();
+
+  $display("%s: LOAD accepted %0d cycles after the STORE, %0d Upgrade, %0d reissues at P0 beside a parking op, %0d of them alone",
+           what, r_ld.accept_cycle - since, count_msgs(0, CH_REQ, `JL2_REQ_UPG, line, since),
+           pr_meets, pr_alone);
+  if (pr_meets > 0) rounds_met++;
+  if (pr_alone > 0) rounds_alone++;
+  pr_line = '0;
+endtask
+
+task automatic t_park_reissue_order();
+  bit ok;
+  int rounds_met;
+  int rounds_alone;
+  review_need_caches(2, "park_reissue_order", ok);
+  if (!ok) return;
+  rounds_met = 0;
+  rounds_alone = 0;
+  for (int delay = PR_DELAY_MIN; delay <= PR_DELAY_MAX; delay++)
+    pr_round(delay - PR_DELAY_MIN, delay, rounds_met, rounds_alone);
+  $display(
+      "park_reissue_order: %0d of %0d rounds brought a reissue to P0 beside a parking op, %0d with no op of the line at P1 or P2",
+      rounds_met, PR_DELAY_MAX - PR_DELAY_MIN + 1, rounds_alone);
+  check(rounds_alone > 0, "park_reissue_order: no reissue met a parking op of its line alone");
+  review_model_ok("park_reissue_order");
+endtask
+`JL2_TEST(park_reissue_order)
+
+`undef JL2_PR_PIPE
 
 // verilator lint_on UNUSEDSIGNAL
