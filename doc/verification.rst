@@ -1025,8 +1025,9 @@ review_upgrade_way          A STORE merged into a ReadShared that is tiny (1 2)
                             each other, not the line, at 2 ways
 =========================== ======================================== ==================
 
-The tests below were added for mutant rows 19 and 21, which no earlier test
-caught. They are listed in ``dv/tests/mshr_wait.list``.
+The tests below were added for mutant rows 19, 21 and 141, which no
+earlier test caught, or caught only on one random seed. They are listed in
+``dv/tests/mshr_wait.list``.
 
 =========================== ======================================== ==================
 Test                        Shows                                    Build (seeds)
@@ -1041,6 +1042,13 @@ lr_load_order               A LOAD accepted 2 to 10 cycles after an  two (1)
                             LR. When a store of the other cache
                             reaches the home first, the LOAD returns
                             the stored bytes like the LR
+park_reissue_order          A STORE to an S line parks for a free    tiny (1)
+                            MSHR and is woken early by an install.
+                            A LOAD of the line, swept over 31
+                            delays, reissues at P0 while the STORE
+                            parks again at P3 with other lines at P1
+                            and P2 (5 rounds, printed), and returns
+                            the stored bytes
 =========================== ======================================== ==================
 
 The tests below exercise the resources that the parameters size. They are
@@ -2607,13 +2615,11 @@ and the unmutated run that sets the time limit uses the same seed and
 plusargs. A failing test, assertion or
 cycle watchdog is a kill. The target fails when a row differs from its
 recorded result, cannot be applied, does not build or hits its time limit,
-and when the row's test fails on the unmutated build. Rows 3 and 14 lost their lines when the victim-buffer
-pick moved into ``jl2_rr_pick`` and the P2 victim validity moved to the
-PLRU, so they are recorded as lost and are not run. Rows 39 and 40 lost
-theirs when the 64-cycle count of the LR hold left ``jl2_req_book``. Each
-MSHR opened by an LR counts its own hold from the same install, so the count
-of the book never ended a hold that was still running. Rows 60 and 61 were
-added for err_upg_lost and lr_hold_merged.
+and when the row's test fails on the unmutated build. A row whose line a
+later change removed is recorded as lost and is not run. It stays in the
+table, and its fault is placed again, as a row of its own, on the line that
+now does the same job, where such a line exists (the lost rows below). Rows
+60 and 61 were added for err_upg_lost and lr_hold_merged.
 
 A survivor that no test from the specification can catch is given to one
 of three proofs, each outside CI and each on one solver process. Rows
@@ -2675,9 +2681,9 @@ and abc pdr proves each size given as sets:ways (by default 4:4, 8:8 and
 16:4). A control job at each size drops the rule on touched ways and must
 fail.
 
-``make formal-book`` proves row 23 through an invariant of the whole
-design, with ``jl2_top`` of the formal build and every input free (section
-11.5.1).
+``make formal-book`` proves the MSHR book invariant that showed the line of
+row 23 to be unobservable, with ``jl2_top`` of the formal build and every
+input free (section 11.5.1).
 
 Rows 80 to 82 break the logic that the reset and miss tests of section 8
 target. Row 80 sends CompAck before the merged requests of a miss are
@@ -2703,22 +2709,25 @@ maint_pinned_install. Row 93 ends the CompAck hold
 of an LR in the MSHR at once, and row 94 ends it only when the reservation
 is used or cleared. Row 96 lets every install, not only an aged one, win P0
 over a waiting snoop op. Row 97 lets a request pass the pin of an earlier
-CLEAN whose data waits for a credit. Row 47 now names maint_pinned_install.
+CLEAN whose data waits for a credit, and row 160 does the same on the
+victim-buffer compare that now holds the pin. Row 47 names
+maint_pinned_install.
 
-In rows 90, 91, 94, 95 and 97 a bound checker stops the run before the
+In rows 90, 91, 94, 95 and 160 a bound checker stops the run before the
 test's own check (``jl2_top_chk`` on Writeback data in state I from a dirty
-line, on a missing CompAck and on a second request of a line, and
-``jl2_mshr_chk`` on two MSHRs of one line). Run again with
-``+verilator+error+limit+1000``, the tests report their own checks.
+line and on a missing CompAck, ``jl2_mshr_chk`` on two MSHRs of one line,
+and ``jl2_dirty_chk`` on dirty data that left without a handoff). Run
+again with ``+verilator+error+limit+1000``, the tests report their own
+checks.
 maint_cross reports "memory is not the last write" after every SnpShared
 crossing held at the home. maint_pinned_miss reports "requests while the
 CLEAN is open" and "request before the Writeback data was done", and
 maint_pinned_install reports the latter for every LOAD and STORE issued
 from 6 cycles before the WbAck reached the cache to the cycle it did.
 lr_hold_expire sees no CompAck of its line within 400 cycles of the fill,
-and maint_pinned reports "2 requests while the CLEAN data is pinned" in its
-round of a CLEAN after a store. Row 93 fails lr_hold_expire with the
-CompAck 9 cycles after the fill, against 64 to 88. Row 47 survives (see
+and with row 160 maint_pinned reports "2 requests while the CLEAN data is
+pinned" in its round of a CLEAN after a store. Row 93 fails lr_hold_expire
+with the CompAck 9 cycles after the fill, against 64 to 88. Row 47 survives (see
 the survivors below).
 
 Row 92 was run against maint_pinned, which it survived, because there the
@@ -2765,17 +2774,22 @@ bugs, followed by the column names. ``dv/mutants/run.sh`` and
 The whole table was run on the RTL of commit bbbed11 by ``taskset -c 2-7
 env MUTANT_JOBS=3 make mutants``, from an empty compiler cache. The run used
 six processors of the 8-core host, which other jobs shared at load averages
-of 9 to 31. The target passed, and each of the 67 rows it runs ended as
+of 9 to 31. The target passed, and each of the 67 rows it ran ended as
 recorded. It took 13,839 s of wall time: 4,532 s for the seven unmutated
 builds, about 220 s for the 43 reference runs and 9,087 s for the mutant
 builds and runs. No run reached its processor-time or wall-clock limit.
-The results of all 76 rows are listed below.
+
+Rows 156 to 160, which place the faults of lost rows on their present
+lines, and rows 92 and 141 were then run on the same L2 RTL by
+``MUTANT_JOBS=2 dv/mutants/run.sh 156 157 158 159 160 92 141``, and row 141
+again, against park_reissue_order, by ``dv/mutants/run.sh 141``. The
+results of all 81 rows are listed below, each from its last run.
 
 ========== ===== ===================================================================
 Result     Rows  Row numbers
 ========== ===== ===================================================================
-Killed     65    1, 2, 4, 5, 6, 7, 8, 9, 10, 12, 13, 15, 16, 17, 18, 19, 20, 21, 22, 25, 27, 28, 29, 30, 31, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82, 90, 91, 92, 93, 94, 95, 96, 100, 110, 112, 120, 130, 131, 141, 152, 154, 155
-Survived   2     26, 47
+Killed     69    1, 2, 4, 5, 6, 7, 8, 9, 10, 12, 13, 15, 16, 17, 18, 19, 20, 21, 22, 25, 27, 28, 29, 30, 31, 33, 34, 35, 36, 37, 38, 41, 42, 43, 44, 45, 46, 50, 51, 52, 53, 54, 55, 60, 61, 80, 81, 82, 90, 91, 92, 93, 94, 95, 96, 100, 110, 112, 120, 130, 131, 141, 152, 154, 155, 157, 158, 159, 160
+Survived   3     26, 47, 156
 Equivalent 1     153
 Lost       8     3, 11, 14, 23, 24, 39, 40, 97
 ========== ===== ===================================================================
@@ -2786,75 +2800,96 @@ reported it.
 =============================================== ===== ===========================================================
 First failure                                   Rows  Row numbers
 =============================================== ===== ===========================================================
-Check of the test (``TB ERROR``)                23    10, 15, 16, 19, 21, 25, 29, 30, 31, 33, 35, 36, 37, 38, 41, 50, 60, 61, 80, 81, 93, 100, 155
+Check of the test (``TB ERROR``)                25    10, 15, 16, 19, 21, 25, 29, 30, 31, 33, 35, 36, 37, 38, 41, 50, 60, 61, 80, 81, 93, 100, 155, 157, 158
 Reference model                                 6     8, 18, 44, 55, 141, 152
 Coherence checker                               3     34, 42, 43
+``jl2_dirty_chk``                               1     160
 Bound assertion of a unit                       20    2, 4, 5, 9, 12, 13, 17, 20, 27, 51, 52, 53, 54, 82, 91, 92, 95, 96, 120, 154
 ``jl2_top_chk``, 20,000-cycle progress bound    6     6, 7, 22, 28, 110, 112
-``jl2_top_chk``, other checks                   7     1, 45, 46, 90, 94, 130, 131
+``jl2_top_chk``, other checks                   8     1, 45, 46, 90, 94, 130, 131, 159
 =============================================== ===== ===========================================================
 
 The L2 RTL did not change after commit bbbed11, but ``jl2_top_chk`` gained a
 check of the requests still open at a reset (commit 5a5416e), which can
-only add kills. The two survivors were therefore run again by
+only add kills. Rows 26 and 47 were therefore run again by
 ``dv/mutants/run.sh 26 47`` on the tree of commit a149949, and both
 survived as recorded (1,019 s of wall time, including the rebuild of one
 and two).
 
-Row 141 is killed by ``tiny/rand_2c/3`` with a stale LOAD (reference model
-error in cycle 7476), and seed 2 of the same test passes with the row
-applied. Row 92 is killed by ``two/maint_pinned_miss``, where
-``jl2_mshr_chk`` (``a_one_line``) finds two MSHRs of one line. Rows 26 and
-47 survive as recorded, for the reasons given with the survivors below.
-Sixteen rows (2, 36, 38, 42, 43, 46, 47, 52, 60, 80, 93, 94, 95, 96, 100
-and 154) compiled most of the model again, with 232 to 566 s of processor
-time in the compiler against 2 to 104 s for the others. Row 2 was checked
-and changes the class header of ``jl2_top`` in the model, which every C++
-file includes (section 10.1).
+The new rows failed as follows. In row 157 the home model of the
+testbench reports a ReadUnique of a line that cache 0 still holds (cycle
+258 of tiny/rand_2c). Row 158 ends the LR hold after 8 cycles, and
+lr_hold_expire sees the CompAck 16 cycles after the fill, against 64 to 88.
+Row 159 never ends the hold by its count, which is the change of row 94,
+and ``jl2_top_chk`` finds no CompAck 259 cycles after the grant. Row 156
+survives tiny/rand_2c (see the survivors below).
+
+Row 141 is killed by park_reissue_order, where the reissued LOAD returns
+the data from before the STORE (reference model error in cycle 8474, the
+round at a delay of 84 cycles). tiny/rand_2c kills it only on seed 3
+(stale LOAD, cycle 7476), and seeds 1, 2 and 4 to 8 pass. Row 92 is
+killed by ``two/maint_pinned_miss``, where ``jl2_mshr_chk``
+(``a_one_line``) finds two MSHRs of one line. Sixteen rows (2, 36, 38, 42, 43, 46, 47, 52, 60,
+80, 93, 94, 95, 96, 100 and 154) compiled most of the model again in the
+run of bbbed11, with 232 to 566 s of processor time in the compiler
+against 2 to 104 s for the others. Row 2 was checked and changes the class
+header of ``jl2_top`` in the model, which every C++ file includes (section
+10.1). Of the rows run afterwards, 92, 159 and 160 took 159 to 254 s of
+build wall time and the others 24 to 40 s.
 
 The previous whole run was that of release 1.0, in ``.ci/run`` on a clean
 clone of commit aa86204, where the 60 live rows of that time ended as
 recorded.
 
 The rows that lost their lines are listed below with the change that
-removed each line.
+removed each line and the row that now carries the same fault. Where the
+job of the line moved, the new row applies the same operator to the same
+kind of term on the line that does it now.
 
-==== ============================ ======= =============================================
-Row  Line                         Commit  Change that removed the line
-==== ============================ ======= =============================================
-3    ``jl2_victim_buf.v:107``     ffcc5b0 The victim-buffer pick moved into the
-                                          round-robin picker ``jl2_rr_pick``
-11   ``jl2_core_if.v:217``        ee65a8f Registered core grant and response slot
-                                          reservation
-14   ``jl2_req_decide.v:202``     2a98b85 The P2 victim validity moved to the PLRU
-23   ``jl2_req_book.v:120``       b020188 Area work on the request pipeline, which
-                                          removed the clear of the CLEAN flag at
-                                          retire (section 11.5.1)
-24   ``jl2_core_if.v:458``        ee65a8f Registered core grant and response slot
-                                          reservation
-39   ``jl2_req_book.v:88``        d71c63d The 64-cycle count of the LR hold left
-                                          ``jl2_req_book``
-40   ``jl2_req_book.v:88``        d71c63d The same change as row 39
-97   ``jl2_req_book.v:193``       b020188 Area work on the request pipeline, which
-                                          moved the pin compare to the line held by
-                                          the victim buffer
-==== ============================ ======= =============================================
+==== ======================== ======= ================================= =======================
+Row  Line                     Commit  Change that removed the line      Fault now
+==== ======================== ======= ================================= =======================
+3    ``jl2_victim_buf.v:107`` ffcc5b0 The victim-buffer pick moved into 156, the wrap compare
+                                      the round-robin picker            of
+                                      ``jl2_rr_pick``                   ``jl2_rr_pick.v:45``
+11   ``jl2_core_if.v:217``    ee65a8f Registered core grant. Every      None. The push is now
+                                      request is queued, so the push    the acceptance alone,
+                                      no longer leaves out a request    so the term that the
+                                      granted in its acceptance cycle   row ORed is gone
+14   ``jl2_req_decide.v:202`` 2a98b85 The P2 victim validity moved to   157,
+                                      the PLRU                          ``jl2_req_decide.v:204``
+23   ``jl2_req_book.v:120``   b020188 Area work on the request          None. No line clears
+                                      pipeline, which removed the       the CLEAN flag at
+                                      clear of the CLEAN flag at        retire
+                                      retire (section 11.5.1)
+24   ``jl2_core_if.v:458``    ee65a8f Registered core grant and         153, the same reset
+                                      response slot reservation, which  bit of ``free_reg``
+                                      made ``avail2_reg`` bit 2 of
+                                      ``free_reg``
+39   ``jl2_req_book.v:88``    d71c63d The 64-cycle count of the LR hold 158, the hold compare
+                                      left ``jl2_req_book``, and each   of
+                                      MSHR opened by an LR counts its   ``jl2_mshr_entry.v:378``
+                                      own
+40   ``jl2_req_book.v:88``    d71c63d The same change as row 39         159, the same line
+97   ``jl2_req_book.v:193``   b020188 Area work on the request          160, the pin term of
+                                      pipeline, which moved the pin     ``jl2_req_lookup.v:146``
+                                      compare to the line held by the
+                                      victim buffer
+==== ======================== ======= ================================= =======================
 
 The area work on ``jl2_req_pipe`` (section 8 of the synthesis and layout
-document) removed the lines of rows 23 (section 11.5.1) and 97, the
-compare of a copied pin line against the lookup line, which is now made on
-the line that the victim buffer holds. Both are recorded as lost. The other
-rows on the pipeline files were moved to their new line numbers, each
-checked to hold its old text. One draw of two rows per changed file
-(``FIRST_ID=140 dv/mutants/draw.sh 2 jinju-l2 <file>``, the next file from
-142 on) was made on the seven changed files, and the rows that fell on new
-logic were kept. They were run by ``dv/mutants/run.sh 141 152`` and are
-listed below. The draws on ``jl2_req_lookup.v``, ``jl2_req_decide.v``,
-``jl2_req_data.v``, ``jl2_req_book.v`` and ``jl2_replay_q.v`` fell only on
-unchanged lines and were not kept.
+document) also moved the other rows on the pipeline files to their new
+line numbers, each checked to hold its old text. One draw of two rows per
+changed file (``FIRST_ID=140 dv/mutants/draw.sh 2 jinju-l2 <file>``, the
+next file from 142 on) was made on the seven changed files, and the rows
+that fell on new logic were kept. They are listed below with the result
+of their first run by ``dv/mutants/run.sh 141 152``. The draws on
+``jl2_req_lookup.v``, ``jl2_req_decide.v``, ``jl2_req_data.v``,
+``jl2_req_book.v`` and ``jl2_replay_q.v`` fell only on unchanged lines and
+were not kept.
 
 ==== ======================== =============================== ===============
-Row  Line                     Change                          Result
+Row  Line                     Change                          First result
 ==== ======================== =============================== ===============
 141  ``jl2_req_pipe.v:450``   A reissued request counts as    survived
                               the line of the op parking at   partial_store
@@ -2868,12 +2903,8 @@ a younger reissued request of the same line pass it. On a copy with the row
 applied, every line of the test lists for builds one and two and seed 1 of
 tiny/rand_2c passed. Seed 2 of tiny/rand_2c failed, with a LOAD that
 returned a value older than one its cache had read before (reference model
-error in cycle 41130). On this release's RTL, with the registered core
-grant, seed 2 passes with the row applied and seed 3 fails with a stale
-LOAD (reference model error in cycle 7476), while seeds 1 and 4 to 8 pass.
-The row now names ``tiny/rand_2c/3``. The kill depends on the seed, so a
-directed test of a reissue that meets a parking op of its line is still
-wanted.
+error in cycle 41130). The row now names ``tiny/park_reissue_order``, and
+its present results are given above.
 
 Rows 1, 12, 13, 19, 20, 30 and 34, whose lines lie in or beside the changed
 logic, were run again on the new RTL by ``dv/mutants/run.sh`` and were
@@ -2907,23 +2938,20 @@ by fence_snoop, where 23 of 200 FENCEs accepted with a queued answered
 before the line-loss notice of a in the run of ``dv/mutants/run.sh 31``
 (section 8.1).
 
-The rows proved equivalent are listed below with the proof that holds
-them. Each keeps the test it was last run against, which it survives. The
-times were measured on the 8-core host at load averages of 13 to 17.
+The row proved equivalent is listed below with its proof. It keeps the
+test it was last run against, which it survives. The time was measured on
+the 8-core host at a load average of 13 to 17.
 
 ====== ================================ ===================== ======= ===========
 Row    Change                           Proof                 Build   Time
 ====== ================================ ===================== ======= ===========
-23     The retire of an MSHR sets its   ``make formal-book``, formal  47 s (ind),
-       CLEAN flag in ``jl2_req_book``   invariant by                  195 s (pdr)
-       instead of clearing it           k-induction (depth
-                                        12) and by abc pdr
 153    Reset value of the response-slot ``make miter``,       formal  275 s
        counts of ``jl2_core_if``        ``jl2_top``, k = 2
 ====== ================================ ===================== ======= ===========
 
-The survivors are explained below. They stand in the known issues of the
-README until they have a test or a proof.
+The survivors are explained below. There are three, one more than the two
+waived survivors that the requirements allow in the table, so all three
+stand in the known issues of the README until they have a test or a proof.
 
 ====== ======================================================================
 Row    Reason it survives
@@ -2975,6 +3003,19 @@ Row    Reason it survives
        test of the pipeline timing of the architecture specification
        could. The eqy result recorded earlier for this row is withdrawn,
        because inputs are known for which the module outputs differ.
+156    The wrap compare of ``jl2_rr_pick`` is inverted, so a picker whose
+       pool is empty moves its pointer to index 0 instead of one index on.
+       The pointer is read only as the start of the next round-robin pick,
+       so the row changes only which of two entries that become pending in
+       the same cycle is served first, in the request, CompAck and install
+       picks of the MSHR file and the request and data picks of the victim
+       buffer. On tiny/rand_2c seed 1 the row is seen at the ports: the
+       run ends in cycle 46,623 against 47,600, with 230 successful SCs
+       against 235. The test still passes, because the interface
+       specification leaves free the order of requests to different lines
+       (section 5.5) and the outcome of an SC outside the case that must
+       succeed (section 8). No test from the specification can catch the
+       row, and no proof of equivalence can exist.
 ====== ======================================================================
 
 11.5.1 CLEAN flag of row 23
