@@ -2782,8 +2782,16 @@ builds and runs. No run reached its processor-time or wall-clock limit.
 Rows 156 to 160, which place the faults of lost rows on their present
 lines, and rows 92 and 141 were then run on the same L2 RTL by
 ``MUTANT_JOBS=2 dv/mutants/run.sh 156 157 158 159 160 92 141``, and row 141
-again, against park_reissue_order, by ``dv/mutants/run.sh 141``. The
-results of all 81 rows are listed below, each from its last run.
+again, against park_reissue_order, by ``dv/mutants/run.sh 141``. Two later
+changes reached the L2 RTL: its valid, credit and interrupt outputs are held
+low while ``rst_n`` is low (commit f6f53de), and an SC without the
+reservation waits behind an open MSHR of its line (commit 855d498), which
+moved 16 rows of ``jl2_req_decide.v`` to new line numbers. On the tree of
+commit 7c79bd8, ``MUTANT_JOBS=2 dv/mutants/run.sh 141 156 157 158 159 160
+92 26 47 41 27`` ran these rows, the two older survivors and the rows
+beside the changed lines again, and every one ended as recorded (8 killed,
+3 survived). The other rows were not run on that RTL. The results of all
+81 rows are listed below, each from its last run.
 
 ========== ===== ===================================================================
 Result     Rows  Row numbers
@@ -2800,25 +2808,17 @@ reported it.
 =============================================== ===== ===========================================================
 First failure                                   Rows  Row numbers
 =============================================== ===== ===========================================================
-Check of the test (``TB ERROR``)                25    10, 15, 16, 19, 21, 25, 29, 30, 31, 33, 35, 36, 37, 38, 41, 50, 60, 61, 80, 81, 93, 100, 155, 157, 158
+Check of the test (``TB ERROR``)                24    10, 15, 16, 19, 21, 25, 29, 30, 31, 33, 35, 36, 37, 38, 41, 50, 60, 61, 80, 81, 93, 100, 155, 158
 Reference model                                 6     8, 18, 44, 55, 141, 152
 Coherence checker                               3     34, 42, 43
 ``jl2_dirty_chk``                               1     160
-Bound assertion of a unit                       20    2, 4, 5, 9, 12, 13, 17, 20, 27, 51, 52, 53, 54, 82, 91, 92, 95, 96, 120, 154
+Bound assertion of a unit                       21    2, 4, 5, 9, 12, 13, 17, 20, 27, 51, 52, 53, 54, 82, 91, 92, 95, 96, 120, 154, 157
 ``jl2_top_chk``, 20,000-cycle progress bound    6     6, 7, 22, 28, 110, 112
 ``jl2_top_chk``, other checks                   8     1, 45, 46, 90, 94, 130, 131, 159
 =============================================== ===== ===========================================================
 
-The L2 RTL did not change after commit bbbed11, but ``jl2_top_chk`` gained a
-check of the requests still open at a reset (commit 5a5416e), which can
-only add kills. Rows 26 and 47 were therefore run again by
-``dv/mutants/run.sh 26 47`` on the tree of commit a149949, and both
-survived as recorded (1,019 s of wall time, including the rebuild of one
-and two).
-
-The new rows failed as follows. In row 157 the home model of the
-testbench reports a ReadUnique of a line that cache 0 still holds (cycle
-258 of tiny/rand_2c). Row 158 ends the LR hold after 8 cycles, and
+The new rows failed as follows. In row 157 ``jl2_mshr_chk``
+(``a_one_way``) finds two MSHRs on one way in tiny/rand_2c. Row 158 ends the LR hold after 8 cycles, and
 lr_hold_expire sees the CompAck 16 cycles after the fill, against 64 to 88.
 Row 159 never ends the hold by its count, which is the change of row 94,
 and ``jl2_top_chk`` finds no CompAck 259 cycles after the grant. Row 156
@@ -3010,8 +3010,8 @@ Row    Reason it survives
        the same cycle is served first, in the request, CompAck and install
        picks of the MSHR file and the request and data picks of the victim
        buffer. On tiny/rand_2c seed 1 the row is seen at the ports: the
-       run ends in cycle 46,623 against 47,600, with 230 successful SCs
-       against 235. The test still passes, because the interface
+       run ends in cycle 46,984 against 47,262, with 227 successful SCs
+       against 229. The test still passes, because the interface
        specification leaves free the order of requests to different lines
        (section 5.5) and the outcome of an SC outside the case that must
        succeed (section 8). No test from the specification can catch the

@@ -188,7 +188,7 @@ Other runs, each with its target:
 | `make eqy` | the planted control is found different; the earlier results for rows 24 and 26 were false passes of eqy's sat strategy and are withdrawn (the target now uses the sby strategy); row 26 differs in four of five builds |
 | `make gls` | reset and read tests passed on the layout netlist of this release's RTL, with the registered core grant (`make synth-layout` then `make gls`, 123,002 cells): read compares 32 beats of 8 lines, 8 requests and 8 CompAcks, no wrong beat; reset finds no unknown control output in 2,265 cycles and reads 18 registers right |
 | `make miter-plru` | mutant row 26 proved unobservable on `jl2_plru` alone by abc pdr at 4 sets of 4 ways, 8 of 8 and 16 of 4, under an assumption argued in `doc/verification.rst` and not proved; the 128-set layout size was undecided after 20 minutes at frame 133 |
-| `make mutants` | 81 deliberate test bugs. The whole table was run on this release's RTL (commit bbbed11) by `taskset -c 2-7 env MUTANT_JOBS=3 make mutants`, which passed with all 67 rows it ran as recorded, in 13,839 s of wall time from an empty compiler cache on six processors of a shared 8-core host. Rows 156 to 160 put the faults of the lost rows 3, 14, 39, 40 and 97 on the lines that now do their jobs. They and rows 92 and 141 were run on the same L2 RTL by `MUTANT_JOBS=2 dv/mutants/run.sh 156 157 158 159 160 92 141`, where 157 to 160 and 92 were killed and 156 survived, and row 141 by `dv/mutants/run.sh 141`, killed by the directed test `tiny/park_reissue_order`. In all 69 are killed, 3 survive (26, 47 and 156, listed below), 1 is equivalent (153, proved by `make miter`) and 8 are lost and not run (3, 11, 14, 23, 24, 39, 40, 97). No line does the job of lost rows 11 and 23 any more, and row 153 carries the fault of row 24. The survivors 26 and 47 survived again under `dv/mutants/run.sh 26 47` on the tree of a149949 (same L2 RTL, `jl2_top_chk` with its reset check) |
+| `make mutants` | 81 deliberate test bugs. The whole table was run on the RTL of commit bbbed11 by `taskset -c 2-7 env MUTANT_JOBS=3 make mutants`, which passed with all 67 rows it ran as recorded, in 13,839 s of wall time from an empty compiler cache on six processors of a shared 8-core host. Rows 156 to 160 put the faults of the lost rows 3, 14, 39, 40 and 97 on the lines that now do their jobs. They and rows 92 and 141 were run on the same L2 RTL by `MUTANT_JOBS=2 dv/mutants/run.sh 156 157 158 159 160 92 141`, where 157 to 160 and 92 were killed and 156 survived, and row 141 by `dv/mutants/run.sh 141`, killed by the directed test `tiny/park_reissue_order`. On the RTL with the outputs held low in reset and the SC that waits behind an open MSHR (tree of 7c79bd8), `MUTANT_JOBS=2 dv/mutants/run.sh 141 156 157 158 159 160 92 26 47 41 27` ended as recorded (8 killed, 3 survived). The other rows were not run on that RTL. In all 69 are killed, 3 survive (26, 47 and 156, listed below), 1 is equivalent (153, proved by `make miter`) and 8 are lost and not run (3, 11, 14, 23, 24, 39, 40, 97). No line does the job of lost rows 11 and 23 any more, and row 153 carries the fault of row 24 |
 
 ## Known issues
 
