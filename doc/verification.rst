@@ -2669,9 +2669,11 @@ an attempt at row 26 on ``jl2_top`` of the formal build. With the define,
 ``dv/formal/miter/run.sh 24`` proved row 24 on the RTL before the
 registered core grant (1361 registers equal in cycle 2, 244 s of solver
 time, 10 min 49 s in all, 3.3 GB at most). That change removed the line of
-row 24, and ``dv/formal/miter/run.sh 153`` proved its successor, row 153,
-on this release's RTL (1361 registers equal in cycle 2, 275 s) and told
-its control line apart.
+row 24, and ``dv/formal/miter/run.sh 153`` proves its successor, row 153,
+which sets the same bit of the reset value of ``free_reg``. On the tree of
+commit f7985b6, with the outputs held low in reset, it proved the row
+(1361 registers equal in cycle 2, 827 s of solver time, 16 min 39 s in
+all) and told its control line apart (2 s).
 
 ``make miter-plru`` (``dv/formal/miter/plru.sh``) checks row 26 at the
 victim outputs of ``jl2_plru`` instead of its registers, for the reason

@@ -182,7 +182,7 @@ Other runs, each with its target:
 | `make formal` (each job run alone with `make formal-<job>`, at most three at once) | RTL of ee65a8f. "No message for a queued line" proved by k-induction at depth 6 (`queued_step`, 132 s, base case in `all_bmc`). Single ownership, dirty data once and the MSHR retire bound are not proved, only bounded at depth 27 from reset (`open_bmc`, abc bmc3, time-out at 3,600 s). The harness invariants and home rules are bounded at depth 25 from reset (`all_bmc`, every assertion and invariant, abc bmc3, time-out at 3,600 s), and the home rules alone at depth 18 (`home_bmc`, time-out at 540 s). Seven of the nine covers are reached, and the M grant to cache 1 and the memory write are not reached in 31 steps (`reach`, time-out at 3,600 s). `make formal-sim` passes ten seeds. The induction and pdr jobs of the four properties, `open_pdr`, `base_bmc` and the step jobs of the three open properties were not run |
 | bound SVA | each of the four properties runs as a bound assertion in `make test`, and each was seen failing on a broken copy of this release's RTL, listed in `doc/verification.rst` section 6 |
 | `make formal-book` | the MSHR book invariant of `jl2_req_book` passes k-induction (depth 12) and abc pdr |
-| `make miter` | mutant row 153 proved by reset convergence on this release's RTL (all 1,361 registers equal two cycles after reset, 275 s, `dv/formal/miter/run.sh 153`), formal build only. Row 24, proved the same way before, lost its line to the registered core grant. The target now reads the sources with FORMAL defined, which it needs since the register-file model fills its rows at power-up |
+| `make miter` | mutant row 153 proved by reset convergence on this release's RTL, with the outputs held low in reset (all 1,361 registers equal two cycles after reset, 827 s of solver time, `dv/formal/miter/run.sh 153` on the tree of f7985b6), formal build only, and its control line told apart. Row 153 carries the fault of row 24, whose line the registered core grant removed. The target now reads the sources with FORMAL defined, which it needs since the register-file model fills its rows at power-up |
 | `make coverage` (one, two, four, small, tiny, iq1; `COV_CONFIGS`) | L2 RTL of ee65a8f, with one, two and four run on the tree of bbbed11 and small, tiny and iq1 on that of 7835e48: 99.0% of RTL lines (2,263 of 2,287), 98.2% of branches (886 of 902), 127 of 132 covergroup bins, from the data of `make coverage COV_CONFIGS=<build>` for each build merged by `verilator_coverage` and `dv/coverage/report.py --target 90`. Each build alone reached 95.6% to 97.2% of lines and 92.5% to 94.5% of branches. 195 of 196 runs passed, and the other is the listed known failure `tiny/rand_2c +IQ_LOAD`. In builds with two or more caches every covergroup sample reads the variables of cache 0 (Verilator 5.052), so only the 96 of 132 bins of build one are sound. The coverage builds large, sets64 and sets4k were not compiled in the time of the run and were not measured, and hnsys (home node system test) is left out. The cover properties c_hold, c_hold_push and c_both_beats_merge were not reached. `err_upg_lost` raises and checks UPG_LOST, and it fails on a copy whose `jl2_mshr_entry.v` line 302 ignores the lost flag. Commands, reasons and exclusions in `doc/verification.rst` section 11.2. Previous figures on one, two, small and tiny (RTL of 81c274e): 98.9%, 98.2%, 127 of 132 |
 | `make regress` (rand, maint and fence lists) | RTL of bbbed11, run on the 38 runs left unfinished on 75c7e38 (`REGRESS_LIST`, `REGRESS_JOBS=3`): the nine `+IQ_LOAD` runs of iq1, sets4k and sets64 passed, 0 failed. The other 29 of them (21 fence runs at 10,000 iterations, the `+IQ_LOAD` runs of two and tiny) were not run, because their builds and runs did not fit in the time on the shared host. A later run on 7835e48 (same L2 RTL) gave its processors to `make coverage` and did not run them either. Of the other 144 runs, the 30 `rand_long` runs of iq1 (101 to 105), sets4k (101 to 120) and sets64 (101 to 105) passed, 0 failed, and the remaining 114 were not run on this RTL. On the RTL of 75c7e38 those 144 all passed, and in the previous release 117 runs passed (f87da75, fence list not run). See `doc/verification.rst` section 11.4 |
 | `make eqy` | the planted control is found different; the earlier results for rows 24 and 26 were false passes of eqy's sat strategy and are withdrawn (the target now uses the sby strategy); row 26 differs in four of five builds |
