@@ -1872,7 +1872,8 @@ List                           Target           Tests
 ``dv/tests/review.list``       ``make test``    Clean victims under SnpShared, an Upgrade from
                                                 O followed by an eviction
 ``dv/tests/mshr_wait.list``    ``make test``    Hits while a request waits for a free MSHR, a
-                                                LOAD behind the Upgrade of an LR
+                                                LOAD behind the Upgrade of an LR, a LOAD
+                                                reissued behind a STORE that parks again
 ``dv/tests/snoop_storm.list``  ``make test``    Snoop service under an Upgrade storm on large
 ``dv/tests/rand_long.list``    ``make regress`` Long seeds of the random tests
 ``dv/tests/maint_long.list``   ``make regress`` Long seeds of maint_rand, maint_queued and
