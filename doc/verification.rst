@@ -807,7 +807,10 @@ jl2_top_chk        jl2_top        Valid/ready stability, known values on valid o
                                   ownership seen at the ports, CompAck within 51 + 9 ×
                                   MSHRS cycles of the last fill beat (64 more after an LR,
                                   stalls excluded) and a watchdog on every request,
-                                  transaction and snoop
+                                  transaction and snoop. It also records every valid,
+                                  ready and credit output, ``s_apb_pready`` and ``irq``
+                                  found not low in a reset cycle, from power-up on, for
+                                  reset_outputs_low
 jl2_core_if_chk    jl2_core_if    Ready low in reset, in the walk and behind a FENCE, the
                                   input queue bound, no FENCE or ERROR passed to the
                                   pipeline, response slots reserved before use, responses
@@ -1308,31 +1311,41 @@ Tests of each cover point are not yet written.
 The tests below reset the cache while its queues are in use and check the
 timing and order of requests around a miss. They are in
 ``dv/tests/tests_reset.svh`` and ``dv/tests/tests_hit.svh`` and run on the
-build one with the seeds of ``dv/tests/reset.list``.
+builds and seeds of ``dv/tests/reset.list``.
 
-================ ============================================== ========================
-Test             Shows                                          Build (seeds)
-================ ============================================== ========================
-reset_busy       Reset of 1 to 6 cycles while MSHRs, victim     one (1 2)
-                 slots, CLEAN pins, parked requests and
-                 response slots are in use. Requests queued
-                 during reset are taken from the first ready
-                 cycle, no request is sent for a line of
-                 before reset, each new line sends one
-                 request, a CLEAN sends one Writeback with
-                 retain, and STATUS reads idle once quiet
-reset_status     After such a reset every STATUS count reads 0  one (1)
-                 during the walk, and READY and IDLE are set
-                 when it ends
-hit_beside_miss  Load hits within 5 cycles of acceptance during one (1)
-                 an LR CompAck hold and a CLEAN waiting for
-                 WbAck, and within 14 cycles while a miss
-                 drains eight targets
-compack_targets  Stores and loads accepted during a miss are    one (1 2)
-                 performed before its CompAck, so a snoop held
-                 at the home until the CompAck finds every
-                 store
-================ ============================================== ========================
+================= ============================================== ========================
+Test              Shows                                          Build (seeds)
+================= ============================================== ========================
+reset_busy        Reset of 1 to 6 cycles while MSHRs, victim     one (1 2)
+                  slots, CLEAN pins, parked requests and
+                  response slots are in use. Requests queued
+                  during reset are taken from the first ready
+                  cycle, no request is sent for a line of
+                  before reset, each new line sends one
+                  request, a CLEAN sends one Writeback with
+                  retain, and STATUS reads idle once quiet
+reset_status      After such a reset every STATUS count reads 0  one (1)
+                  during the walk, and READY and IDLE are set
+                  when it ends
+hit_beside_miss   Load hits within 5 cycles of acceptance during one (1)
+                  an LR CompAck hold and a CLEAN waiting for
+                  WbAck, and within 14 cycles while a miss
+                  drains eight targets
+compack_targets   Stores and loads accepted during a miss are    one (1 2)
+                  performed before its CompAck, so a snoop held
+                  at the home until the CompAck finds every
+                  store
+reset_outputs_low Resets of 1 to 8 cycles of four caches at 16   four (1 2)
+                  points of random traffic with backpressure:
+                  during and right after the tag-clearing walk,
+                  while the inbound credits are returned, as
+                  requests queued in the walk are taken, under
+                  traffic, and with ``irq`` high after a
+                  CRD_OVF. In every reset cycle, the first one
+                  and power-up included, every valid, ready and
+                  credit output, ``s_apb_pready`` and ``irq``
+                  of every cache must be low
+================= ============================================== ========================
 
 8.1 Message passing and loaded queues
 -------------------------------------

@@ -22,6 +22,7 @@ module jl2_top_chk #(
 ) (
     input logic                   clk,
     input logic                   rst_n,
+    input logic [            6:0] cfg_node_id,
     input logic                   s_core_req_valid,
     input logic                   s_core_req_ready,
     input logic [            3:0] s_core_req_op,
@@ -38,6 +39,7 @@ module jl2_top_chk #(
     input logic [          255:0] s_core_rsp_data,
     input logic                   s_core_rsp_beat,
     input logic                   s_core_rsp_last,
+    input logic                   m_core_inv_valid,
     input logic                   m_req_valid,
     input logic                   m_req_crd,
     input logic [            2:0] m_req_op,
@@ -71,7 +73,9 @@ module jl2_top_chk #(
     input logic                   s_dat_crd,
     input logic [            5:0] s_dat_txn,
     input logic [PADDR_WIDTH-7:0] s_dat_line,
-    input logic [            2:0] s_dat_state
+    input logic [            2:0] s_dat_state,
+    input logic                   s_apb_pready,
+    input logic                   irq
 );
 
   localparam int LINE_W = PADDR_WIDTH - 6;
@@ -567,6 +571,88 @@ module jl2_top_chk #(
         fail($sformatf("core request id %0d without response for %0d cycles", i, WATCHDOG));
     end
     rst_n_prev = rst_n;
+  end
+  // verilator lint_on BLKSEQ
+
+  // ==========================================================================
+  // Outputs in reset
+  // ==========================================================================
+  // Every valid, ready and credit output, s_apb_pready and irq are sampled in
+  // each cycle with rst_n low, from power-up and from the first cycle of each
+  // reset. The record goes to jl2_tb_pkg, and reset_outputs_low fails on it.
+  localparam int QUIET_OUTPUTS = 11;
+
+  logic [QUIET_OUTPUTS-1:0] quiet_out;
+  bit   [QUIET_OUTPUTS-1:0] quiet_last;
+  bit                       quiet_rst_last;
+  int                       quiet_age;
+
+  assign quiet_out = {
+    s_core_req_ready,
+    s_core_rsp_valid,
+    m_core_inv_valid,
+    m_req_valid,
+    s_snp_crd,
+    m_rsp_valid,
+    s_rsp_crd,
+    m_dat_valid,
+    s_dat_crd,
+    s_apb_pready,
+    irq
+  };
+
+  function automatic string quiet_name(int i);
+    case (i)
+      10:      return "s_core_req_ready";
+      9:       return "s_core_rsp_valid";
+      8:       return "m_core_inv_valid";
+      7:       return "m_req_valid";
+      6:       return "s_snp_crd";
+      5:       return "m_rsp_valid";
+      4:       return "s_rsp_crd";
+      3:       return "m_dat_valid";
+      2:       return "s_dat_crd";
+      1:       return "s_apb_pready";
+      default: return "irq";
+    endcase
+  endfunction
+
+  initial begin
+    quiet_rst_last = 1'b1;
+    quiet_last     = '0;
+    quiet_age      = 0;
+  end
+
+  // verilator lint_off BLKSEQ  // monitor state is read back within the same cycle
+  always @(posedge clk) begin
+    int node;
+    string high;
+    node = int'(cfg_node_id);
+    if (rst_n !== 1'b1 && node < jl2_tb_pkg::MAX_CACHES) begin
+      quiet_age = quiet_rst_last ? 1 : quiet_age + 1;
+      jl2_tb_pkg::reset_out_cycles[node]++;
+      if (quiet_rst_last) begin
+        jl2_tb_pkg::reset_out_firsts[node]++;
+        for (int i = 0; i < QUIET_OUTPUTS; i++)
+        if (quiet_last[i]) begin
+          if (jl2_tb_pkg::reset_out_before.exists(quiet_name(i)))
+            jl2_tb_pkg::reset_out_before[quiet_name(i)]++;
+          else jl2_tb_pkg::reset_out_before[quiet_name(i)] = 1;
+        end
+      end
+      high = "";
+      for (int i = QUIET_OUTPUTS - 1; i >= 0; i--)
+      if (quiet_out[i] !== 1'b0) begin
+        jl2_tb_pkg::reset_out_faults++;
+        high = {high, " ", quiet_name(i), "=", quiet_out[i] === 1'b1 ? "1" : "x"};
+      end
+      if (high != "" && jl2_tb_pkg::reset_out_log.size() < 32)
+        jl2_tb_pkg::reset_out_log.push_back($sformatf(
+            "cache %0d cycle %0d, cycle %0d of the reset:%s", node, jl2_tb_pkg::cycle, quiet_age,
+            high));
+    end
+    for (int i = 0; i < QUIET_OUTPUTS; i++) quiet_last[i] = quiet_out[i] === 1'b1;
+    quiet_rst_last = rst_n === 1'b1;
   end
   // verilator lint_on BLKSEQ
 

@@ -295,6 +295,13 @@ package jl2_tb_pkg;
   int arb_snoop_ops[MAX_CACHES];
   int arb_snoop_waits[MAX_CACHES];
 
+  // Cache outputs in reset, recorded by jl2_top_chk from time zero
+  int    reset_out_cycles[MAX_CACHES];  // cycles with rst_n low
+  int    reset_out_firsts[MAX_CACHES];  // first cycles of a reset, power-up included
+  int    reset_out_faults;  // outputs seen not low, every cache
+  string reset_out_log[$];  // the first of them
+  int    reset_out_before[string];  // resets that found an output high in the cycle before
+
   // One grant in S to a ReadUnique or Upgrade of a line, once set
   bit bad_grant;
   line_t bad_grant_line;
