@@ -915,6 +915,17 @@ amo              The nine AMO functions in .W and .D forms      one (1 2), small
                                                                 one (4 +STRESS=2)
 lr_sc            LR/SC success, failure, and clearing of the    one (1 2), one (4
                  reservation                                    +STRESS=2)
+lr_sc_miss       An LR that misses and an SC of the same        one (1 2)
+                 address taken 1, 2 or 5 cycles after it (8
+                 bytes) or 1 or 2 cycles after it (4 bytes).
+                 The LR returns the memory value, the SC
+                 succeeds, and the line and memory then hold
+                 its operand. In two more pairs a SnpInv is
+                 sent once the LR's grant has arrived, or
+                 answered before the SC is sent. There the SC
+                 must succeed only if no snoop or notice for
+                 the line came between the LR's acceptance
+                 and the SC's response
 decode_err       Unknown ops, bad sizes, misalignment and empty one (1)
                  strobes answer ERROR with no effect
 apb_regs         Register reset values, fields and access types one (1), small (1),

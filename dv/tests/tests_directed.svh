@@ -857,6 +857,151 @@ task automatic t_lr_sc();
 endtask
 
 // ============================================================================
+// LR miss followed closely by an SC
+// ============================================================================
+`define JL2_DIR_C0 jl2_tb_top.g_cache[0].g_on
+
+localparam int LR_SC_PLAIN       = 0;  // nothing else for the line
+localparam int LR_SC_SNOOP_GRANT = 1;  // SnpInv asked for at the LR's first grant beat
+localparam int LR_SC_SNOOP_FIRST = 2;  // SC after the LR response and a SnpInv
+
+int lr_sc_ok;
+int lr_sc_fail;
+
+// Snoops sent by the home and line-loss notices given by a cache for a line
+// between two cycles
+function automatic int lr_sc_losses(int c, line_t line, longint from, longint to);
+  int n;
+  n = 0;
+  foreach (fab_log[i])
+  if (fab_log[i].cache == c && fab_log[i].chan == CH_SNP && fab_log[i].line == line &&
+        fab_log[i].cyc >= from && fab_log[i].cyc <= to)
+    n++;
+  foreach (inv_log[c][i])
+  if (inv_log[c][i].line == line && inv_log[c][i].cyc >= from && inv_log[c][i].cyc <= to) n++;
+  return n;
+endfunction
+
+// An LR of a line that no cache holds and an SC to the same address, the
+// SC taken gap cycles after the LR. Section 8 of the specification: the SC
+// must succeed unless a snoop or a notice for the line falls between the
+// LR's acceptance and the SC's response.
+task automatic lr_sc_pair(line_t l, int offset, bit dword, int gap, int mode);
+  int bytes;
+  int t_lr;
+  int t_sc;
+  int t_probe;
+  int losses;
+  bit [63:0] value;
+  bit [63:0] seen;
+  line_data_t old;
+  line_data_t exp;
+  core_result_t r_lr;
+  core_result_t r_sc;
+  hcmd_result_t p;
+  addr_t a;
+  longint t0;
+  string what;
+
+  bytes = dword ? 8 : 4;
+  a     = addr_of(l, offset / 32) + addr_t'(offset % 32);
+  old   = mem_read(l);
+  value = {$urandom, $urandom};
+  if (!dword) value[63:32] = '0;
+  what = $sformatf("%0d-byte LR/SC at 0x%0h", bytes, a);
+  t0   = cycle;
+
+  // LR, then the SC at its cycle
+  nb_lr(0, a, dword, t_lr);
+  if (mode == LR_SC_SNOOP_FIRST) begin
+    wait_ticket(t_lr, r_lr);
+    probe(0, `JL2_SNP_INV, l, p);
+    nb_sc(0, a, dword, value, t_sc);
+  end else if (gap == 1) begin
+    nb_sc(0, a, dword, value, t_sc);
+  end else begin
+    // Pushed in mid-cycle after edge E, the SC is presented from E + 1 and
+    // taken at E + 2
+    do @(posedge clk);
+    while (!(`JL2_DIR_C0.s_core_req_valid && `JL2_DIR_C0.s_core_req_ready &&
+             `JL2_DIR_C0.s_core_req_op == `JL2_OP_LR));
+    repeat (gap - 2) @(posedge clk);
+    @(negedge clk);
+    nb_sc(0, a, dword, value, t_sc);
+  end
+  if (mode == LR_SC_SNOOP_GRANT) begin
+    while (count_msgs(0, CH_HDAT, -1, l, t0) == 0) wait_cycles(1);
+    nb_probe(0, `JL2_SNP_INV, l, t_probe);
+  end
+  if (mode != LR_SC_SNOOP_FIRST) wait_ticket(t_lr, r_lr);
+  wait_ticket(t_sc, r_sc);
+  if (mode == LR_SC_SNOOP_GRANT) home_wait(t_probe, p);
+
+  // LR: OKAY with the memory value
+  expect_ok(r_lr.status, $sformatf("%s: LR", what));
+  seen = 64'(beat_of(r_lr.data, a) >> (8 * a[4:0]));
+  if (!dword) seen[63:32] = '0;
+  check_eq(seen, dword ? old[8*offset+:64] : {32'h0, old[8*offset+:32]}, $sformatf(
+           "%s: LR value", what));
+  if (mode != LR_SC_SNOOP_FIRST)
+    check_eq(r_sc.accept_cycle - r_lr.accept_cycle, gap, $sformatf(
+             "%s: cycles from the LR's acceptance to the SC's", what));
+
+  // SC: OKAY unless the line was snooped or lost in between
+  losses = lr_sc_losses(0, l, r_lr.accept_cycle, r_sc.last_cycle);
+  check(r_sc.status == `JL2_RSP_OKAY || r_sc.status == `JL2_RSP_SC_FAIL, $sformatf(
+        "%s: SC answered %0d", what, r_sc.status));
+  if (losses == 0) check_eq(r_sc.status, `JL2_RSP_OKAY, $sformatf("%s: SC status", what));
+  if (r_sc.status == `JL2_RSP_OKAY) lr_sc_ok++;
+  else lr_sc_fail++;
+
+  // The line as the SC left it, in the cache and in memory
+  exp = old;
+  if (r_sc.status == `JL2_RSP_OKAY) begin
+    if (dword) exp[8*offset+:64] = value;
+    else exp[8*offset+:32] = value[31:0];
+  end
+  load_check(0, l, exp, $sformatf("%s: line after the SC", what));
+  begin
+    bit [2:0] st;
+    inval(0, addr_of(l), st);
+    expect_ok(st, $sformatf("%s: INVAL", what));
+  end
+  wait_quiet();
+  check_line(mem_read(l), exp, $sformatf("%s: memory after INVAL", what));
+  check_eq(jl2_ref_pkg::jl2_ref_check_mem_line(longint'(l), mem_read(l), cycle), 0, $sformatf(
+           "%s: memory words differing from the model", what));
+  $display("lr_sc_miss: %s, SC taken at LR + %0d answered %s, %0d snoops or notices between, %0d ReadUnique",
+           what, r_sc.accept_cycle - r_lr.accept_cycle,
+           r_sc.status == `JL2_RSP_OKAY ? "OKAY" : "SC_FAIL", losses,
+           count_msgs(0, CH_REQ, `JL2_REQ_RU, l, t0));
+endtask
+
+// Pairs: bytes, cycles from LR to SC, mode. Each takes a new line and a
+// random aligned offset in it.
+task automatic t_lr_sc_miss();
+  int pairs[7][3] = '{
+      '{8, 1, LR_SC_PLAIN},
+      '{8, 2, LR_SC_PLAIN},
+      '{8, 5, LR_SC_PLAIN},
+      '{4, 1, LR_SC_PLAIN},
+      '{4, 2, LR_SC_PLAIN},
+      '{8, 1, LR_SC_SNOOP_GRANT},
+      '{8, 0, LR_SC_SNOOP_FIRST}
+  };
+  lr_sc_ok   = 0;
+  lr_sc_fail = 0;
+  foreach (pairs[k]) begin
+    int bytes;
+    bytes = pairs[k][0];
+    lr_sc_pair(line_at(300 + 2 * k, 301 + seed % 16), bytes * int'($urandom % (64 / bytes)),
+               bytes == 8, pairs[k][1], pairs[k][2]);
+  end
+  $display("lr_sc_miss: %0d SC succeeded, %0d failed", lr_sc_ok, lr_sc_fail);
+  check_eq(lr_sc_ok + lr_sc_fail, 7, "LR/SC pairs run");
+endtask
+
+// ============================================================================
 // Decode errors
 // ============================================================================
 task automatic t_decode_err();
@@ -1141,6 +1286,7 @@ endtask
 `JL2_TEST(prefetch_w)
 `JL2_TEST(amo)
 `JL2_TEST(lr_sc)
+`JL2_TEST(lr_sc_miss)
 `JL2_TEST(decode_err)
 `JL2_TEST(apb_regs)
 `JL2_TEST(apb_err)
