@@ -60,6 +60,27 @@ package jl2_hn_env_pkg;
     bit              bready;
   } sample_t;
 
+  // Home outputs that must be low in reset, in the order of reset_output_name
+  localparam int RESET_OUTPUTS = 13;
+
+  function automatic string reset_output_name(int i);
+    case (i)
+      12:      return "s_req_crd";
+      11:      return "s_rsp_crd";
+      10:      return "s_dat_crd";
+      9:       return "m_snp_valid";
+      8:       return "m_rsp_valid";
+      7:       return "m_dat_valid";
+      6:       return "m_axi_arvalid";
+      5:       return "m_axi_rready";
+      4:       return "m_axi_awvalid";
+      3:       return "m_axi_wvalid";
+      2:       return "m_axi_bready";
+      1:       return "s_apb_pready";
+      default: return "irq";
+    endcase
+  endfunction
+
   class jl2_hn_env;
     int ncaches;
     int nagents;
@@ -99,6 +120,17 @@ package jl2_hn_env_pkg;
     longint last_ar_cycle;
     longint last_snoop_cycle;
     longint req_in_count;
+
+    // Outputs in reset, sampled by the testbench top in every cycle and once
+    // before the first clock edge
+    longint reset_cycles;  // samples with rst_n low
+    int reset_firsts;  // first cycles of a reset, power-up included
+    int reset_faults;  // outputs seen not low
+    string reset_log[$];  // the first of them
+    int reset_before[string];  // resets that found an output high in the cycle before
+    bit reset_rst_last = 1;
+    bit [RESET_OUTPUTS-1:0] reset_out_last;
+    int reset_age;
 
     function new(int ncaches, int trackers, int binv_entries, int slice_bits, int cfg_slice,
                  int req_depth);
@@ -280,6 +312,35 @@ package jl2_hn_env_pkg;
     bit drv_prev_arready;
     bit drv_prev_awready;
     bit drv_prev_wready;
+
+    // ------------------------------------------------------------------------
+    // Outputs in reset
+    // ------------------------------------------------------------------------
+    function void watch_reset(logic rst_n_now, logic [RESET_OUTPUTS-1:0] outputs);
+      string high = "";
+      if (rst_n_now !== 1'b1) begin
+        reset_age = reset_rst_last ? 1 : reset_age + 1;
+        reset_cycles++;
+        if (reset_rst_last) begin
+          reset_firsts++;
+          for (int i = 0; i < RESET_OUTPUTS; i++)
+          if (reset_out_last[i]) begin
+            if (reset_before.exists(reset_output_name(i))) reset_before[reset_output_name(i)]++;
+            else reset_before[reset_output_name(i)] = 1;
+          end
+        end
+        for (int i = RESET_OUTPUTS - 1; i >= 0; i--)
+        if (outputs[i] !== 1'b0) begin
+          reset_faults++;
+          high = {high, " ", reset_output_name(i), "=", outputs[i] === 1'b1 ? "1" : "x"};
+        end
+        if (high != "" && reset_log.size() < 32)
+          reset_log.push_back($sformatf("cycle %0d, cycle %0d of the reset:%s", cycle, reset_age,
+                                        high));
+      end
+      for (int i = 0; i < RESET_OUTPUTS; i++) reset_out_last[i] = outputs[i] === 1'b1;
+      reset_rst_last = rst_n_now === 1'b1;
+    endfunction
 
     // ------------------------------------------------------------------------
     // Test helpers

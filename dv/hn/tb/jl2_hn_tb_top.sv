@@ -198,6 +198,24 @@ module jl2_hn_tb_top #(
       .irq          (irq)
   );
 
+  // Outputs that must be low in reset, in the order of reset_output_name
+  logic [RESET_OUTPUTS-1:0] reset_outputs;
+  assign reset_outputs = {
+    s_req_crd,
+    s_rsp_crd,
+    s_dat_crd,
+    m_snp_valid,
+    m_rsp_valid,
+    m_dat_valid,
+    m_axi_arvalid,
+    m_axi_rready,
+    m_axi_awvalid,
+    m_axi_wvalid,
+    m_axi_bready,
+    s_apb_pready,
+    irq
+  };
+
   // ==========================================================================
   // Environment
   // ==========================================================================
@@ -211,6 +229,10 @@ module jl2_hn_tb_top #(
     cfg_node_id = 7'(NODE_ID);
     cfg_slice = SW'(slice_value);
     env = new(NCACHES, TRACKERS, BINV, SLICE_BITS, slice_value, REQ_DEPTH);
+
+    // Power-up, before the first clock edge
+    #2;
+    env.watch_reset(rst_n, reset_outputs);
   end
 
   // Inputs change one time unit after the edge, outputs are read mid-cycle
@@ -227,6 +249,7 @@ module jl2_hn_tb_top #(
     env.apb_pready = s_apb_pready === 1'b1;
     env.apb_pslverr = s_apb_pslverr === 1'b1;
     env.irq = irq === 1'b1;
+    env.watch_reset(rst_n, reset_outputs);
     s = '{default: 0};
     s.req_crd = s_req_crd === 1'b1;
     s.rsp_crd = s_rsp_crd === 1'b1;

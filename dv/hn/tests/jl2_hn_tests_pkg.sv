@@ -1162,6 +1162,179 @@ package jl2_hn_tests_pkg;
     endtask
 
     // ============================================================================
+    // Outputs in reset
+    // ============================================================================
+    // The testbench top samples every valid, ready and credit output,
+    // s_apb_pready and irq in each cycle of each reset, the first one and
+    // power-up included. The home is reset at many points of random traffic.
+    localparam int RESET_AT_WALK   = 0;  // during the snoop filter walk, or right after reset
+    localparam int RESET_AT_CREDIT = 1;  // while the inbound credits are returned
+    localparam int RESET_AT_BUSY   = 2;  // under traffic
+    localparam int RESET_AT_MEMORY = 3;  // with a memory burst open
+    localparam int RESET_AT_IRQ    = 4;  // with irq high
+
+    bit reset_poll_on;
+    int reset_polls_open;
+
+    function automatic string reset_phase_name(int phase);
+      case (phase)
+        RESET_AT_WALK:   return "walk";
+        RESET_AT_CREDIT: return "credit return";
+        RESET_AT_BUSY:   return "busy";
+        RESET_AT_MEMORY: return "memory";
+        default:         return "irq";
+      endcase
+    endfunction
+
+    // STATUS reads back to back, so that s_apb_pready is often high
+    task automatic reset_poll();
+      bit [31:0] value;
+      bit slverr;
+      reset_polls_open++;
+      while (reset_poll_on) apb_read(REG_STATUS, value, slverr);
+      reset_polls_open--;
+    endtask
+
+    task automatic reset_poll_start();
+      reset_poll_on = 1;
+      fork
+        reset_poll();
+      join_none
+    endtask
+
+    task automatic reset_poll_stop();
+      reset_poll_on = 0;
+      while (reset_polls_open > 0) @(tick);
+    endtask
+
+    task automatic reset_outputs_low();
+      int phases[$];
+      int runs[5];
+      int active = env.nagents - 1 < 8 ? env.nagents - 1 : 8;
+      longint cycles_at_start = env.reset_cycles;
+      int firsts_at_start = env.reset_firsts;
+      longint reset_cycles = 0;
+      int irq_resets = 0;
+      int bursts_sum = 0;
+      int bursts_max = 0;
+      int open_sum = 0;
+      bit back_to_back = 0;
+
+      // READY rises at most SF_SETS / 4 + 8 cycles after reset, and the
+      // inbound credits follow one per cycle
+      int walk = SF_SETS / 4 + 8 + REQ_DEPTH;
+      if (active < 2) active = 2;
+      env.backpressure(20, 6);
+      env.model.age_limit = 6000;
+      random_setup(3, SF_WAYS + 2, active, 4);
+      reset_poll_start();
+
+      // Phases: traffic first, then each phase three times in random order
+      for (int k = 0; k < 3; k++) for (int p = 0; p < 5; p++) phases.push_back(p);
+      phases.shuffle();
+      phases.push_front(RESET_AT_BUSY);
+
+      // Resets last 2 to 6 cycles. After a one-cycle reset, a_busy_drop of
+      // jl2_hn_tracker_chk sees the trackers held before it drop without a
+      // free broadcast.
+      foreach (phases[r]) begin
+        int len = 2 + int'($urandom_range(4));
+        int wait_for = 0;
+        int bursts;
+        int open;
+        case (phases[r])
+          RESET_AT_WALK: begin
+            // The first one comes in the first cycle after the last reset
+            wait_for = back_to_back ? 1 + int'($urandom_range(SF_SETS / 4 - 2)) : 0;
+            back_to_back = 1;
+            wait_cycles(wait_for);
+          end
+          RESET_AT_CREDIT: begin
+            int extra = int'($urandom_range(REQ_DEPTH - 1));
+            while (env.mesh.credits[L_REQ] == 0 && wait_for < SF_SETS / 4 + 40) begin
+              @(tick);
+              wait_for++;
+            end
+            if (env.mesh.credits[L_REQ] == 0) fail("reset_outputs_low: no request credit after reset");
+            wait_cycles(extra);
+            wait_for += extra;
+          end
+          RESET_AT_BUSY: begin
+            wait_for = walk + 300 + int'($urandom_range(1200));
+            wait_cycles(wait_for);
+          end
+          RESET_AT_MEMORY: begin
+            wait_cycles(walk + 100);
+            while (env.mem.idle() && wait_for < 5000) begin
+              @(tick);
+              wait_for++;
+            end
+            if (env.mem.idle()) fail("reset_outputs_low: no memory burst under traffic");
+          end
+          default: begin
+            // A request with a reserved opcode makes BAD_OP
+            reset_poll_stop();
+            apb_write(REG_IRQ_ENABLE, 32'h1FF);
+            raw_req(0, 5, 1, ln(7000 + r));
+            while (!env.irq && wait_for < SF_SETS / 4 + 200) begin
+              @(tick);
+              wait_for++;
+            end
+            if (!env.irq) fail("reset_outputs_low: no irq after BAD_OP");
+            wait_cycles(int'($urandom_range(4)));
+            irq_resets++;
+          end
+        endcase
+
+        bursts = env.mem.reads.size() + env.mem.writes.size();
+        bursts_sum += bursts;
+        if (bursts > bursts_max) bursts_max = bursts;
+        open = 0;
+        foreach (env.agents[i]) open += env.agents[i].cmds.size();
+        open_sum += open;
+        reset_home(len);
+        resets++;
+        reset_cycles += len;
+        runs[phases[r]]++;
+        $display("reset_outputs_low round %0d: %s phase after %0d cycles, %0d-cycle reset at %0d, %0d memory bursts and %0d cache commands open",
+                 r, reset_phase_name(phases[r]), wait_for, len, cycle - len, bursts, open);
+        if (phases[r] == RESET_AT_IRQ) begin
+          // Reset clears the error registers, and the model keeps its record
+          env.model.error_mask = 0;
+          env.model.first_error_type = 0;
+          reset_poll_start();
+        end
+        random_setup(3, SF_WAYS + 2, active, 4);
+      end
+
+      random_stop();
+      reset_poll_stop();
+      wait_cycles(walk);
+      settle(50000);
+
+      // Figures
+      $display("reset_outputs_low: %0d resets, %0d reset cycles checked, %0d of them first",
+               resets, env.reset_cycles, env.reset_firsts);
+      for (int p = 0; p < 5; p++)
+        $display("reset_outputs_low: %0d resets in the %s phase", runs[p], reset_phase_name(p));
+      foreach (env.reset_before[name])
+        $display("reset_outputs_low: %0d resets found %s high in the cycle before", env.reset_before[name],
+                 name);
+      $display("reset_outputs_low: %0d memory bursts open at the resets, at most %0d, %0d requests served",
+               bursts_sum, bursts_max, env.req_in_count);
+
+      // Checks
+      expect_at_least("resets", resets, 12);
+      if (cycles_at_start == 0 || firsts_at_start != 1) fail("power-up reset not sampled");
+      expect_count("first reset cycles sampled", env.reset_firsts - firsts_at_start, phases.size());
+      expect_count("reset cycles sampled", env.reset_cycles - cycles_at_start, reset_cycles);
+      expect_at_least("resets with irq high the cycle before",
+                      env.reset_before.exists("irq") ? env.reset_before["irq"] : 0, irq_resets);
+      foreach (env.reset_log[i]) fail($sformatf("output not low in reset: %s", env.reset_log[i]));
+      expect_count("outputs seen not low in reset", env.reset_faults, 0);
+    endtask
+
+    // ============================================================================
     // Budgets
     // ============================================================================
     // Request rate
@@ -1488,6 +1661,7 @@ package jl2_hn_tests_pkg;
         "regs_reset": regs_reset();
         "rand_traffic": random_run(30000, 0);
         "rand_reset": random_run(30000, 1);
+        "reset_outputs_low": reset_outputs_low();
         "budget_req_rate": request_rate(1);
         "budget_ar_latency": budget_ar_latency();
         "budget_grant_latency": budget_grant_latency();
