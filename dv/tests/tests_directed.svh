@@ -902,6 +902,7 @@ task automatic lr_sc_pair(line_t l, int offset, bit dword, int gap, int mode);
   addr_t a;
   longint t0;
   string what;
+  string outcome;
 
   bytes = dword ? 8 : 4;
   a     = addr_of(l, offset / 32) + addr_t'(offset % 32);
@@ -971,9 +972,9 @@ task automatic lr_sc_pair(line_t l, int offset, bit dword, int gap, int mode);
   check_line(mem_read(l), exp, $sformatf("%s: memory after INVAL", what));
   check_eq(jl2_ref_pkg::jl2_ref_check_mem_line(longint'(l), mem_read(l), cycle), 0, $sformatf(
            "%s: memory words differing from the model", what));
+  outcome = r_sc.status == `JL2_RSP_OKAY ? "OKAY" : "SC_FAIL";
   $display("lr_sc_miss: %s, SC taken at LR + %0d answered %s, %0d snoops or notices between, %0d ReadUnique",
-           what, r_sc.accept_cycle - r_lr.accept_cycle,
-           r_sc.status == `JL2_RSP_OKAY ? "OKAY" : "SC_FAIL", losses,
+           what, r_sc.accept_cycle - r_lr.accept_cycle, outcome, losses,
            count_msgs(0, CH_REQ, `JL2_REQ_RU, l, t0));
 endtask
 

@@ -406,7 +406,7 @@ task automatic t_reset_outputs_low();
   for (int p = 0; p < 5; p++)
     $display("reset_outputs_low: %0d resets in the %s phase", runs[p], reset_phase_name(p));
   foreach (reset_out_before[name])
-    $display("reset_outputs_low: %0d caches had %s high in the cycle before reset",
+    $display("reset_outputs_low: %0d cache resets found %s high in the cycle before",
              reset_out_before[name], name);
   $display("reset_outputs_low: %0d resets, %0d requests open at them, at most %0d", reset_count -
            resets_at_start, open_sum, open_max);

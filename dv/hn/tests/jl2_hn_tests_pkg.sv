@@ -1320,8 +1320,8 @@ package jl2_hn_tests_pkg;
       foreach (env.reset_before[name])
         $display("reset_outputs_low: %0d resets found %s high in the cycle before", env.reset_before[name],
                  name);
-      $display("reset_outputs_low: %0d memory bursts open at the resets, at most %0d, %0d requests served",
-               bursts_sum, bursts_max, env.req_in_count);
+      $display("reset_outputs_low: %0d memory bursts open at the resets, at most %0d, %0d cache commands open, %0d requests served",
+               bursts_sum, bursts_max, open_sum, env.req_in_count);
 
       // Checks
       expect_at_least("resets", resets, 12);
