@@ -656,6 +656,11 @@ module jl2_top_chk #(
   end
   // verilator lint_on BLKSEQ
 
+  // Checked in every test, the first cycle of each reset included
+  a_reset_quiet :
+  assert property (@(posedge clk) rst_n !== 1'b1 |-> quiet_out == '0)
+  else $error("%m cycle %0d: output high in reset (%b)", cycle, quiet_out);
+
 endmodule
 
 bind jl2_top jl2_top_chk #(

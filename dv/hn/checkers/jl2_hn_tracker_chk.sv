@@ -133,7 +133,7 @@ module jl2_hn_tracker_chk #(
   // Free broadcast and bound
   // --------------------------------------------------------------------------
   logic [ENTRIES-1:0] busy_last;
-  always_ff @(posedge clk) busy_last <= busy;
+  always_ff @(posedge clk) busy_last <= rst_n ? busy : '0;
 
   a_free_was_busy :
   assert property (free_valid |-> busy_last[entry_of(free_hid)] && !busy[entry_of(free_hid)]);

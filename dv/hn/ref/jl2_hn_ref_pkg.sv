@@ -138,6 +138,10 @@ package jl2_hn_ref_pkg;
       writes.delete();
       wbeats.delete();
       writes_with_data = 0;
+      error_mask = 0;
+      first_error_type = 0;
+      first_error_line = '0;
+      first_error_node = 0;
     endfunction
 
     function line_rec rec(line_t line);

@@ -1234,11 +1234,9 @@ package jl2_hn_tests_pkg;
       phases.shuffle();
       phases.push_front(RESET_AT_BUSY);
 
-      // Resets last 2 to 6 cycles. After a one-cycle reset, a_busy_drop of
-      // jl2_hn_tracker_chk sees the trackers held before it drop without a
-      // free broadcast.
+      // Resets last 1 to 6 cycles
       foreach (phases[r]) begin
-        int len = 2 + int'($urandom_range(4));
+        int len = 1 + int'($urandom_range(5));
         int wait_for = 0;
         int bursts;
         int open;
@@ -1298,12 +1296,7 @@ package jl2_hn_tests_pkg;
         runs[phases[r]]++;
         $display("reset_outputs_low round %0d: %s phase after %0d cycles, %0d-cycle reset at %0d, %0d memory bursts and %0d cache commands open",
                  r, reset_phase_name(phases[r]), wait_for, len, cycle - len, bursts, open);
-        if (phases[r] == RESET_AT_IRQ) begin
-          // Reset clears the error registers, and the model keeps its record
-          env.model.error_mask = 0;
-          env.model.first_error_type = 0;
-          reset_poll_start();
-        end
+        if (phases[r] == RESET_AT_IRQ) reset_poll_start();
         random_setup(3, SF_WAYS + 2, active, 4);
       end
 
