@@ -384,7 +384,7 @@ trackers are all frequent. ``rand_reset`` does the same and resets the home,
 the caches, the mesh and the memory model together every 2,000 to 5,000
 cycles, with a ReadShared issued in the first cycle after each reset.
 
-``reset_outputs_low`` resets the home 16 times, for 2 to 6 cycles each,
+``reset_outputs_low`` resets the home 16 times, for 1 to 6 cycles each,
 under the same traffic and back-to-back STATUS reads. The resets come in the
 first cycle after the previous one or later in the snoop filter walk, while
 the inbound credits are returned, under traffic, with a memory burst open,
