@@ -168,9 +168,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # ============================================================================
 # Mutants
 # ============================================================================
-# Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy
+# Deliberate test bugs from dv/mutants/mutants.tsv, all in one copy of the
+# RTL that selects a row at run time
 mutants:
-	@dv/mutants/run.sh
+	@MUTANT_LINT_BUILDS="$(BUILDS)" dv/mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)

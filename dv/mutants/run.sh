@@ -1,219 +1,216 @@
 #!/usr/bin/env bash
 # ============================================================================
-# run.sh : apply each mutant to a copy and run its test
+# run.sh : run the mutant table on one selectable copy of the RTL
 # ============================================================================
-# These mutants are deliberate test bugs. Each one is applied to a copy of
-# the tree under build/mutants, never to the sources. The test column names
-# a test of the one-cache build, config/test, or config/test/seed, and the
-# test may carry plusargs as in the test lists (snoop_bound+UPGRADE_STORM).
-# Without a seed the run uses seed 1. Usage: run.sh [id ...]
-#
-# The run fails when a row recorded as killed survives, when a mutant can
-# not be applied or built, when its run hits the time limit, or when a row
-# has no recorded result. Rows recorded as survived are reported and do not
-# fail the run, because each stands in the known-issues list of the README.
-# Rows recorded as lost had their line removed by a later change of the
-# design, and rows recorded as equivalent are proved by make eqy, make miter
-# or make formal-book, so neither is run. Lines starting with # are comments.
+# The rows are deliberate test bugs. dv/mutants/mux.py writes all of them
+# into one copy of rtl/ under build/mutants, each behind its own value of
+# jl2_mutant_pkg::select, which a run takes from +MUTANT=<id> (0 without).
+# The sources are never changed. Usage: run.sh [id ...]
 set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 out=build/mutants
+copy=$out/copy
 jobs=${MUTANT_JOBS:-$(nproc)}
 cpu_margin=${MUTANT_CPU_MARGIN:-3}
 cpu_min=${MUTANT_CPU_MIN:-60}
 wall_factor=${MUTANT_WALL_FACTOR:-10}
 mkdir -p "$out"
-ids=("$@")
-# Rows that lost their line stay in the table as history
-[ ${#ids[@]} -eq 0 ] && mapfile -t ids < <(awk -F'\t' '$1 ~ /^[0-9]+$/ && $7 != "lost" && $7 != "equivalent" {print $1}' "$table")
 
-# Every copy compiles through the compiler cache of this tree, and each
-# mutant build is a make of its own
+# The copy's testbenches compile through the compiler cache of make test
 export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
-# Build, test and seed of each row. The test keeps its plusargs in its
-# name, as in the result files of dv/tb/run_tests.sh.
-declare -A config_of test_of seed_of
-for id in "${ids[@]}"; do
-  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-  IFS=$'\t' read -r _ _ _ test _ _ _ <<< "$row"
-  IFS=/ read -r -a parts <<< "$test"
-  case ${#parts[@]} in
-    1) config_of[$id]=one test_of[$id]=${parts[0]} seed_of[$id]=1 ;;
-    2) config_of[$id]=${parts[0]} test_of[$id]=${parts[1]} seed_of[$id]=1 ;;
-    *) config_of[$id]=${parts[0]} test_of[$id]=${parts[1]} seed_of[$id]=${parts[2]} ;;
-  esac
-done
-
 # ============================================================================
-# Unmutated builds and reference runs
+# Copy with selects
 # ============================================================================
-# The unmutated builds fill the compiler cache that the copies draw on. After
-# make test they are up to date and cost nothing.
-configs=$(printf '%s\n' "${config_of[@]}" | sort -u)
-if ! make --no-print-directory -j"$jobs" $(printf 'build/tb/%s/Vjl2_tb_top ' $configs); then
-  echo "mutants: the unmutated testbench does not build"
+mux_status=0
+python3 dv/mutants/mux.py "$table" "$copy" "$@" > "$out/mux.log" || mux_status=1
+if [ ! -s "$copy/rows.tsv" ]; then
+  cat "$out/mux.log"
+  echo "mutants: the copy was not written"
   exit 1
 fi
 
-# Each test runs once on the unmutated build with the row's seed, for the
-# processor time of one cycle and the cycle watchdog of the test. A run of
-# make test newer than the build is taken as it is.
-ref=$out/ref
-rm -rf "$ref"
-mkdir -p "$ref"
-: > "$ref/missing.list"
-for run in $(for id in "${ids[@]}"; do echo "${config_of[$id]}/${test_of[$id]}/${seed_of[$id]}"; done | sort -u); do
-  IFS=/ read -r config test seed <<< "$run"
-  done_run=build/test/$config.$test.$seed
-  if [ -f "$done_run.result" ] && [ -f "$done_run.time" ] &&
-    [ "$done_run.result" -nt "build/tb/$config/Vjl2_tb_top" ]; then
-    cp "$done_run.result" "$done_run.time" "$done_run.log" "$ref/"
-  else
-    # A list line gives the plusargs as words of their own
-    echo "$config ${test%%+*} $seed $(echo "${test#"${test%%+*}"}" | sed 's/+/ +/g')" >> "$ref/missing.list"
-  fi
+# The file list changes only with the copy, so an unchanged copy is not
+# built again
+{
+  echo dv/mutants/jl2_mutant_pkg.sv
+  sed "s|rtl/|$copy/rtl/|" rtl/jl2_sim.f
+} > "$out/jl2_sim.f.new"
+stamp=$(cat "$out/jl2_sim.f.new" dv/mutants/jl2_mutant_pkg.sv $(find "$copy/rtl" -type f | sort) | md5sum)
+if [ "$stamp" != "$(cat "$out/copy.md5" 2>/dev/null)" ] || [ ! -f "$out/jl2_sim.f" ]; then
+  mv "$out/jl2_sim.f.new" "$out/jl2_sim.f"
+  echo "$stamp" > "$out/copy.md5"
+else
+  rm -f "$out/jl2_sim.f.new"
+fi
+
+# Verilator -Wall and slang on the builds of make lint. A select that
+# breaks a constant expression or a width fails here.
+lint_builds=${MUTANT_LINT_BUILDS:-default small large layout formal}
+if ! make --no-print-directory -j"$jobs" --output-sync=target SIM_F="$out/jl2_sim.f" \
+  $(printf 'lint-%s ' $lint_builds) > "$out/lint.log" 2>&1; then
+  cat "$out/lint.log"
+  echo "mutants: the copy fails lint"
+  exit 1
+fi
+
+# ============================================================================
+# Rows to run
+# ============================================================================
+# The test column is test, config/test or config/test/seed, and the test
+# may carry plusargs (snoop_bound+UPGRADE_STORM). Seed 1 by default.
+declare -A run_of state_of where_of form_of recorded_of test_of
+ids=()
+while IFS=$'\t' read -r id state where form; do
+  ids+=("$id")
+  state_of[$id]=$state
+  where_of[$id]=$where
+  form_of[$id]=$form
+done < "$copy/rows.tsv"
+while IFS=$'\t' read -r id _ _ test _ _ recorded; do
+  [ -n "${state_of[$id]+set}" ] || continue
+  recorded_of[$id]=$recorded
+  test_of[$id]=$test
+  IFS=/ read -r -a parts <<< "$test"
+  case ${#parts[@]} in
+    1) run_of[$id]=one/${parts[0]}/1 ;;
+    2) run_of[$id]=${parts[0]}/${parts[1]}/1 ;;
+    *) run_of[$id]=${parts[0]}/${parts[1]}/${parts[2]} ;;
+  esac
+done < <(grep -v '^#' "$table")
+runnable=()
+for id in "${ids[@]}"; do
+  [ "${state_of[$id]}" = muxed ] && runnable+=("$id")
 done
-if [ -s "$ref/missing.list" ]; then
-  mkdir -p "$ref/run"
-  TEST_OUT=$ref/run TEST_JOBS=$jobs dv/tb/run_tests.sh build "$ref/missing.list" > "$ref/run.log"
-  cp "$ref"/run/*.result "$ref"/run/*.time "$ref"/run/*.log "$ref/" 2>/dev/null
+
+# ============================================================================
+# Builds and reference runs
+# ============================================================================
+rm -rf "$out/ref" "$out/run"
+mkdir -p "$out/ref" "$out/run"
+configs=$(for id in "${runnable[@]}"; do echo "${run_of[$id]%%/*}"; done | sort -u)
+build_status=0
+if [ -n "$configs" ]; then
+  make --no-print-directory -j"$jobs" BUILD="$out" SIM_F="$out/jl2_sim.f" \
+    $(printf "$out/tb/%s/Vjl2_tb_top " $configs) > "$out/build.log" 2>&1 || build_status=1
+  grep '^build testbench' "$out/build.log"
+  [ $build_status -eq 0 ] || tail -40 "$out/build.log"
+fi
+
+# Each test runs once with select 0, which must pass and gives the
+# processor time up to the cycle watchdog. A list line gives the plusargs
+# as words of their own.
+for id in "${runnable[@]}"; do
+  IFS=/ read -r config test seed <<< "${run_of[$id]}"
+  echo "$config ${test%%+*} $seed $(echo "${test#"${test%%+*}"}" | sed 's/+/ +/g')"
+done | sort -u > "$out/ref/runs.list"
+if [ $build_status -eq 0 ] && [ -s "$out/ref/runs.list" ]; then
+  TEST_OUT=$out/ref TEST_JOBS=$jobs dv/tb/run_tests.sh "$out" "$out/ref/runs.list" > "$out/ref.log"
 fi
 
 # ============================================================================
 # Mutant runs
 # ============================================================================
-# A mutant run ends at the latest when the cycle watchdog of its test fires.
-# Its limit is processor time, so a loaded machine does not stop it early,
-# and is set to the time the unmutated build takes to simulate up to the
-# watchdog, times a margin. The wall-clock limit is a backstop far above it.
+# A run is limited to MUTANT_CPU_MARGIN times the processor time that the
+# reference takes up to the watchdog (at least MUTANT_CPU_MIN s), so a load
+# on the machine cannot stop it early, and to MUTANT_WALL_FACTOR times that
+# in wall time. A fired cycle watchdog is a kill, either limit is a failure.
 run_one() {
-  local table=$1 out=$2 id=$3 config=$4 test=$5 seed=$6 cpu_limit=$7 wall_limit=$8
-  local row where old new file line work log rc name plusargs
-  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-  IFS=$'\t' read -r _ where _ _ old new _ <<< "$row"
-  file=${where%%:*}
-  line=${where##*:}
-  work=$out/$id
-  rm -rf "$work"
-  mkdir -p "$work"
-  tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$work"
-
-  dv/mutants/apply.sh "$file" "$line" "$old" "$new" "$work/$file" > /dev/null
-  case $? in
-    0) ;;
-    2)
-      echo "lost" > "$work/result"
-      return
-      ;;
-    *)
-      echo "unchanged" > "$work/result"
-      return
-      ;;
-  esac
-
-  local start=$SECONDS
-  if ! make -C "$work" --no-print-directory BUILD=build BUILD_JOBS=1 \
-    build/tb/$config/Vjl2_tb_top > "$work/build.log" 2>&1; then
-    echo "nobuild" > "$work/result"
-    return
-  fi
-  echo "build $((SECONDS - start)) s" > "$work/build.time"
-  log=$work/run.log
-  name=${test%%+*}
+  local out=$1 id=$2 config=$3 test=$4 seed=$5 cpu_limit=$6 wall_limit=$7
+  local name=${test%%+*} log=$out/run/$id.log rc plusargs
   read -r -a plusargs <<< "$(echo "${test#"$name"}" | sed 's/+/ +/g')"
   local TIMEFORMAT='%R %U %S'
   { time { (ulimit -S -t "$cpu_limit"
-    exec timeout "$wall_limit" "$work/build/tb/$config/Vjl2_tb_top" +TEST="$name" +SEED="$seed" \
-      +verilator+seed+"$seed" +verilator+rand+reset+2 "${plusargs[@]}") > "$log" 2>&1; }; } 2> "$work/time"
+    exec timeout "$wall_limit" "$out/tb/$config/Vjl2_tb_top" +MUTANT="$id" +TEST="$name" +SEED="$seed" \
+      +verilator+seed+"$seed" +verilator+rand+reset+2 "${plusargs[@]}") > "$log" 2>&1; }; } 2> "$out/run/$id.time"
   rc=$?
-  echo "limit $cpu_limit s of processor time, $wall_limit s wall clock" >> "$work/time"
   if [ $rc -eq 124 ]; then
-    echo "timeout" > "$work/result"
+    echo "wall-clock limit" > "$out/run/$id.result"
   elif [ $rc -eq 152 ]; then
-    echo "cpu-limit" > "$work/result"
+    echo "processor-time limit" > "$out/run/$id.result"
   elif grep -q "^PASS $name\$" "$log"; then
-    echo "survived" > "$work/result"
+    echo "survived" > "$out/run/$id.result"
   else
-    echo "killed" > "$work/result"
+    echo "killed" > "$out/run/$id.result"
   fi
-  rm -rf "$work/build/tb/$config/obj"
 }
 export -f run_one
 
-# Longest runs first, so the slowest rows do not trail at the end
-: > "$out/jobs"
-for id in "${ids[@]}"; do
-  config=${config_of[$id]}
-  test=${test_of[$id]}
-  seed=${seed_of[$id]}
-  rm -rf "${out:?}/$id"
-  result=$(cat "$ref/$config.$test.$seed.result" 2>/dev/null || echo missing)
-  if [ "$result" != PASS ]; then
-    mkdir -p "$out/$id"
-    if [ "$result" = FAIL ]; then
-      echo "test fails unmutated" > "$out/$id/result"
-    else
-      echo "no unmutated run" > "$out/$id/result"
-    fi
+declare -A problem_of
+: > "$out/run/jobs"
+for id in "${runnable[@]}"; do
+  IFS=/ read -r config test seed <<< "${run_of[$id]}"
+  ref=$out/ref/$config.$test.$seed
+  if [ $build_status -ne 0 ]; then
+    problem_of[$id]="build of $config failed ($out/build.log)"
+    continue
+  elif [ "$(cat "$ref.result" 2>/dev/null)" != PASS ]; then
+    problem_of[$id]="reference run fails ($ref.log)"
     continue
   fi
-  times=$(awk -v margin="$cpu_margin" -v floor="$cpu_min" '
+  limits=$(awk -v margin="$cpu_margin" -v floor="$cpu_min" '
     NR == FNR { if (/^[0-9.]+ [0-9.]+ [0-9.]+$/) cpu = $2 + $3; next }
     /^cycles [0-9]+, watchdog [0-9]+$/ { cycles = $2 + 0; watchdog = $4 + 0 }
     END {
       if (cycles == 0 || watchdog == 0) exit 1
       limit = margin * cpu * (watchdog > cycles ? watchdog : cycles) / cycles
-      printf "%d %d", cpu + 1, (limit > floor ? limit : floor) + 1 }' \
-    "$ref/$config.$test.$seed.time" "$ref/$config.$test.$seed.log") || {
-    mkdir -p "$out/$id"
-    echo "no cycle count in the unmutated run" > "$out/$id/result"
+      printf "%d %d", cpu + 1, (limit > floor ? limit : floor) + 1 }' "$ref.time" "$ref.log") || {
+    problem_of[$id]="no cycle count in the reference run ($ref.log)"
     continue
   }
-  read -r cpu limit <<< "$times"
-  echo "$cpu $id $config $test $seed $limit $((limit * wall_factor))" >> "$out/jobs"
+  read -r cpu limit <<< "$limits"
+  echo "$cpu $id $config $test $seed $limit $((limit * wall_factor))" >> "$out/run/jobs"
 done
-sort -k1,1nr "$out/jobs" | cut -d' ' -f2- |
-  xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one "$table" "$out"
+# Longest reference first, so the slowest rows do not trail at the end
+sort -k1,1nr "$out/run/jobs" | cut -d' ' -f2- |
+  xargs -r -P "$jobs" -L 1 bash -c 'run_one "$@"' run_one "$out"
 
 # ============================================================================
-# Summary against the recorded results
+# Results against the table
 # ============================================================================
 killed=0
 survived=0
+equivalent=0
+lost=0
 bad=0
 for id in "${ids[@]}"; do
-  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-  IFS=$'\t' read -r _ where _ test _ _ recorded <<< "$row"
-  seen=$(cat "$out/$id/result" 2>/dev/null || echo "missing")
-  case $seen in
-    killed)
-      killed=$((killed + 1))
-      if [ "$recorded" = killed ]; then
-        echo "mutant $id: killed by $test"
-      else
-        bad=$((bad + 1))
-        echo "mutant $id: killed by $test, recorded as $recorded"
-      fi
+  recorded=${recorded_of[$id]}
+  where=${where_of[$id]}
+  case ${state_of[$id]} in
+    muxed)
+      seen=${problem_of[$id]:-$(cat "$out/run/$id.result" 2>/dev/null || echo "no result")}
       ;;
-    survived)
-      survived=$((survived + 1))
-      if [ "$recorded" = survived ]; then
-        echo "mutant $id: survived $test, a listed survivor"
-      else
-        bad=$((bad + 1))
-        echo "mutant $id: survived $test, recorded as $recorded"
-      fi
+    found)
+      seen=$recorded
+      [ "$recorded" = lost ] && seen="found again at $where"
+      ;;
+    lost)
+      seen=lost
       ;;
     *)
-      bad=$((bad + 1))
-      echo "mutant $id: $seen ($where, $test), no result"
+      seen="${state_of[$id]} at $where"
       ;;
   esac
+  line="mutant $id: $seen"
+  case $seen in
+    killed | survived) line="$line, ${test_of[$id]}, ${form_of[$id]} at $where" ;;
+  esac
+  if [ "$seen" = "$recorded" ]; then
+    case $seen in
+      killed) killed=$((killed + 1)) ;;
+      survived) survived=$((survived + 1)) ;;
+      equivalent) equivalent=$((equivalent + 1)) line="$line, not run" ;;
+      lost) lost=$((lost + 1)) line="$line, not run" ;;
+    esac
+    echo "$line"
+  else
+    bad=$((bad + 1))
+    echo "$line, recorded as $recorded"
+  fi
 done
-# Rows not run, on a run of the whole table
-[ $# -eq 0 ] && awk -F'\t' '$1 ~ /^[0-9]+$/ && ($7 == "lost" || $7 == "equivalent") {print "mutant " $1 ": recorded as " $7 ", not run"}' "$table"
-echo "$killed killed, $survived survived, $bad not as recorded"
-[ $bad -eq 0 ]
+[ $mux_status -ne 0 ] && grep -v ': muxed \|: found \|: lost ' "$out/mux.log"
+echo "mutants: $killed killed, $survived survived (listed), $equivalent equivalent (not run)," \
+  "$lost lost (not run), $bad not as recorded"
+[ $bad -eq 0 ] && [ $mux_status -eq 0 ]
