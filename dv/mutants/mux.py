@@ -2,7 +2,7 @@
 # ============================================================================
 # mux.py : write the mutant copy of the RTL with run-time selects
 # ============================================================================
-"""Usage: mux.py TABLE COPY [ID ...]
+"""Usage: mux.py TABLE COPY
 
 Every runnable row of TABLE is written into one copy of rtl/ under COPY,
 where jl2_mutant_pkg::select chooses between its new and old text. Prints
@@ -216,12 +216,11 @@ def read_macros(folder):
 # ============================================================================
 def main():
     table, copy = sys.argv[1], sys.argv[2]
-    wanted = set(sys.argv[3:])
     rows = []
     with open(table) as handle:
         for text in handle:
             fields = text.rstrip("\n").split("\t")
-            if len(fields) == 7 and fields[0].isdigit() and (not wanted or fields[0] in wanted):
+            if len(fields) == 7 and fields[0].isdigit():
                 rows.append(fields)
 
     shutil.rmtree(copy, ignore_errors=True)

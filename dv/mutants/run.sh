@@ -5,7 +5,8 @@
 # The rows are deliberate test bugs. dv/mutants/mux.py writes all of them
 # into one copy of rtl/ under build/mutants, each behind its own value of
 # jl2_mutant_pkg::select, which a run takes from +MUTANT=<id> (0 without).
-# The sources are never changed. Usage: run.sh [id ...]
+# The sources are never changed. Usage: run.sh [id ...], where the ids
+# choose the rows to run and the copy always holds every row.
 set -u
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
@@ -25,7 +26,7 @@ unset MAKEFLAGS MFLAGS MAKELEVEL
 # Copy with selects
 # ============================================================================
 mux_status=0
-python3 dv/mutants/mux.py "$table" "$copy" "$@" > "$out/mux.log" || mux_status=1
+python3 dv/mutants/mux.py "$table" "$copy" > "$out/mux.log" || mux_status=1
 if [ ! -s "$copy/rows.tsv" ]; then
   cat "$out/mux.log"
   echo "mutants: the copy was not written"
@@ -64,6 +65,7 @@ fi
 declare -A run_of state_of where_of form_of recorded_of test_of
 ids=()
 while IFS=$'\t' read -r id state where form; do
+  [ $# -eq 0 ] || printf '%s\n' "$@" | grep -qx "$id" || continue
   ids+=("$id")
   state_of[$id]=$state
   where_of[$id]=$where
