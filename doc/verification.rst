@@ -1784,9 +1784,9 @@ dropped when its line is granted again, so an apply never finds E, O or M.
 ==========
 
 The make targets are listed below. The CI script (``.ci/run``) runs ``make
-lint``, ``make test`` and ``make elab`` from a clean clone and prints the
-time each one took. ``make mutants``, the Murphi models and the formal
-targets run outside CI.
+lint``, ``make test``, ``make elab`` and ``make mutants`` from a clean clone
+and prints the time each one took. The Murphi models and the formal targets
+run outside CI.
 
 =================== ============================================================
 Target              Runs
@@ -1800,9 +1800,11 @@ Target              Runs
                     ``dv/tests/known_failures.txt``
 ``make elab``       Yosys reads the default and formal builds and fails on any
                     latch, combinational loop, undriven or multiply driven net
-``make mutants``    Applies each row of ``dv/mutants/mutants.tsv`` to a copy of
-                    the tree and runs its test (section 11.5), outside CI.
-                    Fails when a row differs from its recorded result
+``make mutants``    Writes every row of ``dv/mutants/mutants.tsv`` into one copy
+                    of the RTL behind a run-time select, builds the copy once
+                    per configuration that the table names and runs each
+                    row's test (section 11.5). Fails when a row differs from
+                    its recorded result
 ``make model``      The four Murphi runs of section 5 with rumur, and the
                     home node models when ``model/hn_model.mk`` is present,
                     outside CI
@@ -1913,91 +1915,61 @@ the tree (CCACHE_BASEDIR, no hash of the working folder), so a copy of the
 tree in another folder finds the objects of the original. The Verilator
 run-time objects and the reference model are the same in every
 configuration and are compiled once. A clean clone starts with an empty
-cache, so the cache saves little in ``make test`` and most in ``make
-mutants``.
+cache, so in CI the cache saves only the objects that the builds share.
 
-A mutant changes one line of one module, and the C++ of its copy keeps the
-file names of the unmutated build. Only the files that hold the changed
-logic differ, as long as the class headers stay the same, because every
-file includes them through the precompiled header. Verilator's DFG
-optimizer numbers its temporaries across the whole model, so with DFG on,
-15 of the first 38 rows of the mutant table changed a header and had to be
-compiled in full. The testbench is built with ``-fno-dfg``, and 2 of the
-first 31 rows then change a header, because the mutant removes or adds a
-variable of the model. The other 29 rows change 1 to 8 of the 68 to 116
-C++ files. DFG off costs about a tenth of the simulation speed (five tests
-of build one, three times each, 7.1 s of processor time against 6.3 s).
+After a change of one line of the RTL, only the C++ files that hold the
+changed logic are compiled again, as long as the class headers stay the
+same, because every file includes them through the precompiled header.
+Verilator's DFG optimizer numbers its temporaries across the whole model,
+so with DFG on, 15 of 38 one-line changes tried (rows of the mutant table)
+changed a header and had to be compiled in full. The testbench is built
+with ``-fno-dfg``, and 2 of 31 such changes then change a header, because
+they remove or add a variable of the model. The other 29 change 1 to 8 of
+the 68 to 116 C++ files. DFG off costs about a tenth of the simulation
+speed (five tests of build one, three times each, 7.1 s of processor time
+against 6.3 s).
 
-``make mutants`` first builds the unmutated configurations of its rows,
-which costs nothing after ``make test`` and fills the cache otherwise. For
-each row's test and seed it takes the processor time, the cycles run and
-the cycle watchdog of the unmutated build from the run of ``make test``, or
-runs the test when ``make test`` did not. Every test prints its cycle count
+``make mutants`` does not use the builds of ``make test``. It builds the
+testbench of the mutant copy (section 11.5) once for each configuration
+that the table names, with the flags of ``make test`` and through the same
+compiler cache. The copy adds the package ``jl2_mutant_pkg`` to the symbol
+table header that every C++ file includes, so on a clean clone none of the
+model comes from the cache. For each row's test and seed the copy first
+runs the test with select 0, which must pass and gives the processor time,
+the cycles run and the cycle watchdog. Every test prints its cycle count
 and watchdog limit at its end. A mutant run is limited to three times the
-processor time that the unmutated build takes to simulate up to the
+processor time that the reference run takes to simulate up to the
 watchdog, and to at least 60 s. A run that stays within its watchdog stays
 within this limit on a machine of any load, so the limit stops only a run
 that no longer advances the simulation. The wall clock stops a run at ten
 times its processor-time limit. A run stopped by either limit fails the
-target, as does a row whose test fails on the unmutated build. The rows run
-longest test first, MUTANT_JOBS (NPROC) at a time, each build on one job.
+target, as do a build that fails and a row whose test fails with select 0.
+The rows run longest reference first, MUTANT_JOBS (NPROC) at a time. With
+MUTANT_CPU_MARGIN=0 and MUTANT_CPU_MIN=2, ``dv/mutants/run.sh 29 26``
+stopped both runs at 3 s of processor time, reported each row as stopped by
+the processor-time limit and failed.
 
 The figures below were measured on the 8-core machine while other builds
 and a synthesis run shared it, at a load average of 5 to 20. Wall times
 are therefore long against processor times. "Before" is the flow of commit
-23b172d (DFG on, C++ grouped into one file per optimization level, mutant
-copies compiled at -O0), "after" the flow of this revision. Each figure
-gives wall time, then processor time where it was measured.
+23b172d (DFG on, C++ grouped into one file per optimization level), "after"
+the flow of this revision. Each figure gives wall time, then processor time
+where it was measured.
 
 ============================== ============================================ ============== ==============
 Measurement                    Measured with                                Before         After
 ============================== ============================================ ============== ==============
 Build one, empty cache         ``make NPROC=2 build/tb/one/Vjl2_tb_top``    277 s, 286 s   246 s, 315 s
 Build sets64, empty cache      ``make build/tb/sets64/Vjl2_tb_top``         749 s, 842 s   not measured
-Mutant row 4 build (one)       ``dv/mutants/run.sh 4``, cache from one      290 s, 157 s   44 s
-Mutant rows 37 and 42 builds   ``dv/mutants/run.sh 4 37 42``                not measured   99 s, 98 s
-Whole run of rows 4, 37, 42    ``dv/mutants/run.sh 4 37 42``, two jobs      not measured   176 s, 147 s
-Cache hits of that run         ``ccache -s``                                none           291 of 300
-fence_mp on two, seed 1        reference run of ``dv/mutants/run.sh 31``    not measured   44 s, 28 s
-Mutant row 29 build (two)      ``dv/mutants/run.sh 4 29``                   not measured   90 s
-Mutant row 29 run              ``dv/mutants/run.sh 4 29``, limit 507 s      not measured   36 s, 34 s
 ``make lint``                  ``make lint``                                not measured   44 s, 35 s
 ``make elab``                  ``make elab``                                not measured   28 s, 24 s
 157 tests of one, two, small,  ``dv/tb/run_tests.sh`` with TEST_JOBS=2      not measured   158 s, 208 s
 tiny
 ============================== ============================================ ============== ==============
 
-The run of rows 4, 37 and 42 includes the rebuild of build one after a
-change of the tests, all from the cache. Row 29 (fence_mp_nofence on two)
-ran 234,000 of its 1,200,000 watchdog cycles and was killed by one failed
-check. With MUTANT_CPU_MARGIN=0 and MUTANT_CPU_MIN=2, ``dv/mutants/run.sh
-29`` stopped the same run at 3 s of processor time, reported the row as
-cpu-limit and failed. The 157 test runs used build one
-without DFG and the builds two, small and tiny with DFG on. With DFG on, the same row 4 built
-in 50 s (46 s of processor time, 66 of 70 compiles from the cache), of
-which Verilator itself took 22 s. Verilator's own run takes 16 to 21 s of
-processor time for build one and about 50 s for four and sets64, so it is
-the larger part of a mutant build with a warm cache.
-
-``.ci/run`` was then run whole on a clean clone of commit aa86204 with an
-empty HOME, on an idle 8-core machine. It passed in 2,235 s. The time of
-each target is printed by ``.ci/run`` and listed below.
-
-================ ========== ===================================================
-Target           Wall time  Content
-================ ========== ===================================================
-``make lint``    43 s       Five builds, Verilator and slang
-``make test``    824 s      Nine testbench builds from an empty cache and 221
-                            test runs
-``make elab``    27 s       Builds default and formal
-``make mutants`` 1,341 s    60 live rows, each built from the cache of
-                            ``make test`` and run against its test
-================ ========== ===================================================
-
-Lint, test and elab take about 15 minutes, above the aim of ten minutes,
-because the nine builds need about 4,100 s of compiling with nothing cached.
-The mutant rows took about twice the estimate made from the rows timed
-alone.
+The 157 test runs used build one without DFG and the builds two, small and
+tiny with DFG on. Verilator's own run takes 16 to 21 s of processor time
+for build one and about 50 s for four and sets64.
 
 10.2 Two-processor CI run
 -------------------------
@@ -2596,18 +2568,58 @@ line of RTL each, with the line, the old and new text, the test that must
 catch it and the recorded result. Rows 1 to 30 were drawn once by
 ``dv/mutants/draw.sh`` across the units, half in control logic. Rows 31 and
 up were placed by hand, each to show that a named test catches a fault in
-the logic it targets. ``make mutants`` runs outside CI. It applies every row
-to a copy of the tree under ``build/mutants``, builds the configuration of
-the row's test with the flags of ``make test`` through the compiler cache
-(section 10.1), and runs the test. The test column is written as in the
-known failures, ``test``, ``config/test`` or ``config/test/seed``, and the
-test may carry plusargs as in the result names of ``make test``
+the logic it targets.
+
+``make mutants`` runs in CI. ``dv/mutants/mux.py`` writes every row
+recorded as killed or survived into one copy of ``rtl/`` under
+``build/mutants/copy``, where the package variable
+``jl2_mutant_pkg::select`` chooses between the row's new and old text. A
+run sets it with ``+MUTANT=<id>``, and without the plusarg it is 0, the
+unmutated design. The sources carry no select. Each row is placed on its
+recorded line or on the nearest line that still holds the old text, as
+``dv/mutants/apply.sh`` places it, and the smallest region of that line
+that holds the difference becomes
+``((jl2_mutant_pkg::select == <id>) ? (<new>) : (<old>))``. The region is
+the first of the three below that fits, with the difference widened to
+whole identifiers and numbers.
+
+================= ==============================================================
+Form              Region
+================= ==============================================================
+Primary           The differing text itself, when the old and the new text are
+                  each one identifier, number or macro, with an optional ``~``
+                  or ``!`` and bit selects. A lone inserted ``~`` or ``!``
+                  takes the primary after it
+Group             The contents of the innermost parenthesis group that holds
+                  the difference at the same place in the old and the new line
+                  and holds no top-level comma
+Right-hand side   The statement after its first top-level ``=`` or ``<=``, up
+                  to its ``;``
+================= ==============================================================
+
+Rows on one line share one region, and their selects form one chain. Each
+arm keeps its own text, so it keeps its width and sign, and ``mux.py``
+fails a row whose arms differ in signedness by the declarations and
+literals they use. The copy is then linted by Verilator ``-Wall`` and
+slang on the five builds of ``make lint``, which fails arms of different
+widths and a select in a constant expression. The copy's testbench is
+built once for each configuration that the table names (section 10.1),
+and each row's test runs once with select 0 and once with the row's id. A
+row recorded as lost must be on no line of its file, and a row recorded as
+equivalent must be found, but neither is written into the copy or run.
+The target prints one line per row and a count line, and fails when a row
+is not as recorded, is lost without being recorded so, cannot be written,
+does not build or hits its time limit, and when the row's test fails with
+select 0.
+
+The test column is written as in the known failures, ``test``,
+``config/test`` or ``config/test/seed``, and the test may carry plusargs
+as in the result names of ``make test``
 (``large/snoop_bound+UPGRADE_STORM``). Without a seed the run uses seed 1,
-and the unmutated run that sets the time limit uses the same seed and
-plusargs. A failing test, assertion or
-cycle watchdog is a kill. The target fails when a row differs from its
-recorded result, cannot be applied, does not build or hits its time limit,
-and when the row's test fails on the unmutated build. Rows 3 and 14 lost their lines when the victim-buffer
+and the reference run that sets the time limit uses the same seed and
+plusargs. A failing test, assertion or cycle watchdog is a kill.
+
+Rows 3 and 14 lost their lines when the victim-buffer
 pick moved into ``jl2_rr_pick`` and the P2 victim validity moved to the
 PLRU, so they are recorded as lost and are not run. Rows 39 and 40 lost
 theirs when the 64-cycle count of the LR hold left ``jl2_req_book``. Each
