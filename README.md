@@ -61,18 +61,17 @@ are in `doc/design_review.rst`, the verification plan and its results in
 ## Make targets
 
 The targets below are run from the repository root. CI runs `.ci/run`, which
-installs what is missing and then runs `make lint`, `make test` and
-`make elab`. The test command is `make test`, which prints one closing line
-"N passed, N failed". `make mutants` runs outside CI, because on a 2-core
-machine it alone would take longer than the whole CI budget; its table is
-brought up to date at each release.
+installs what is missing and then runs `make lint`, `make test`,
+`make elab` and `make mutants`. The test command is `make test`, which
+prints one closing line "N passed, N failed". `make mutants` prints one
+line per row of its table and a count line of its own.
 
 | Target | What it does | Where it runs |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on five builds (default, small, large, layout, formal) | CI |
 | `make test` | Builds ten L2 testbench configurations (nine L2 builds and the system build `hnsys` over the RTL home node), the home's four testbench builds and its two unit tests with Verilator, and runs every listed test on fixed seeds, with assertions on | CI |
 | `make elab` | Yosys reads the design and fails on latches, logic loops, undriven or multiply driven nets | CI |
-| `make mutants` | Applies each deliberate test bug of `dv/mutants/mutants.tsv` to a copy and runs its test, failing when a row differs from its recorded result | outside CI |
+| `make mutants` | Writes every deliberate test bug of `dv/mutants/mutants.tsv` into one copy of the RTL, where `+MUTANT=<id>` selects the row at run time, builds the copy once per configuration and runs each row's test, failing when a row differs from its recorded result | CI |
 | `make regress` | Long random seeds of every `dv/tests/*_long.list` | outside CI |
 | `make model` | Murphi protocol and pipeline models with rumur, each run within five minutes, and the home node models of `model/hn_model.mk` when present | outside CI |
 | `make formal` | SymbiYosys proofs of the four properties on two caches of two sets, two ways and two MSHRs, then BMC from reset, covers and home rules (`make formal-<job>` runs one job of `dv/formal/jl2_fv.sby`) | outside CI |
