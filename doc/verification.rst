@@ -2623,10 +2623,10 @@ select 0.
 The select copy was checked against the earlier flow, which wrote one row
 into a copy of the whole tree and built that copy alone, on rows 17
 (primary), 8 (group), 7 (right-hand side), 91 (right-hand side of a line
-shared with 92 and 95) and 93 and 94 (group of a line shared with each
-other and with 158 and 159). The copy of commit 500c1d3 was run by
-``dv/mutants/run.sh 17 8 7 91 93 94`` and the earlier flow by the
-``dv/mutants/run.sh`` of commit 1ce8413 on the same tree. Each of the six
+shared with 92 and 95) and 93 and 94 (group of a line they share). The
+copy of commit 500c1d3 was run by ``dv/mutants/run.sh 17 8 7 91 93 94``
+and the earlier flow by the ``dv/mutants/run.sh`` of commit 1ce8413 on the
+same RTL. Each of the six
 rows was killed in both, and the two logs of each row are the same apart
 from the run times, first failure and cycle included. The reference runs
 with select 0 of one/evict_dirty, one/load_miss, two/lr_hold_expire and
