@@ -2051,6 +2051,58 @@ printed by each build were added after commit 33f5121. ``plru_reset_victim``
 on one takes 243 s of processor time, because it walks every pair of sets,
 and ``rand_4c`` on four about 24 s per seed.
 
+10.3 CI time with the mutant table
+----------------------------------
+
+``.ci/run`` runs ``make mutants`` after ``make elab``. Its targets were
+timed one at a time on the 8-core host, while other jobs kept it at load
+averages of 8 to 11 and were allowed on the same processors. ``make test``
+ran on a clean clone of commit 1ce8413 and ``make mutants`` on the same
+clone after it, checked out at commit 858e2a4 (81 rows), both under
+``taskset -c 0,1``. ``make lint`` and ``make elab`` ran on one processor
+(``taskset -c 2``). Because the CI machine is idle, the estimate for CI is
+the processor time of each target spread over two processors. The whole
+``.ci/run`` has not been timed in one piece.
+
+The measured and estimated times are listed below. The warm run removed
+``build/mutants/tb`` after the cold one and ran the target again, so its
+builds came from the compiler cache.
+
+======================== ========== ============== =================
+Target                   Wall time  Processor time Two idle processors
+======================== ========== ============== =================
+``make lint``            37 s       37 s           about 20 s
+``make test``            2,620 s    3,474 s        about 1,740 s
+``make elab``            34 s       31 s           about 17 s
+``make mutants``, cold   1,009 s    1,702 s        about 850 s
+``make mutants``, warm   213 s      395 s          about 200 s
+``.ci/run``, estimate                              about 2,630 s
+======================== ========== ============== =================
+
+The estimate of ``.ci/run`` is about 44 minutes against the limit of 60,
+which leaves about 16 minutes for the build that finishes last and for the
+other parts that cannot use both processors. The cold run of ``make
+mutants`` spent its processor time as listed below. Every row ended as
+recorded (69 killed, 3 survived, 1 equivalent and 8 lost, not run).
+
+=============================================== ========== ==============
+Step                                            Wall time  Processor time
+=============================================== ========== ==============
+Copy written and linted on five builds          27 s       not measured
+Seven builds of the copy (one, two, four,       905 s      1,362 s
+small, large, sets64, tiny)
+44 reference runs with select 0                 37 s       73 s
+72 mutant runs                                  39 s       68 s
+=============================================== ========== ==============
+
+Compiling is most of both targets. The ten L2 builds of ``make test`` take
+2,002 s of processor time, and the builds of the copy cannot draw on them
+(section 10.1). The builds four, large and sets64 take 781 s of the 1,362
+and serve five rows (33, 96, and 43, 44 and 54). Compiling the copy at
+-O0 was not tried. By the figures of section 10.2 it would take about a
+third off the compiling and make the runs about four times longer, so it
+would gain little.
+
 11 Results
 ==========
 

@@ -176,7 +176,7 @@ Other runs, each with its target:
 
 | Run | Result |
 |---|---|
-| `make test` | 334 runs: 333 passed, 1 failed (`tiny/rand_2c +IQ_LOAD`, listed). The L2's ten builds gave 248 passed and the listed failure, among them the 15 system runs of `hnsys`, the home's testbench 79 passed and its unit tests 6 passed. Measured by `.ci/run` on a clean clone under `taskset -c 0,1` in 3,562 s (lint 54 s, test 3,470 s, elab 38 s), while layout runs and other builds loaded the other six processors; an earlier tree took 2,762 s the same way. The home's testbench now has 81 runs, all passing under `make hn-tb` |
+| `make test` | 334 runs: 333 passed, 1 failed (`tiny/rand_2c +IQ_LOAD`, listed). The L2's ten builds gave 248 passed and the listed failure, among them the 15 system runs of `hnsys`, the home's testbench 79 passed and its unit tests 6 passed. On a clean clone of 1ce8413 under `taskset -c 0,1` of the shared host, `make test` ran 336 runs with the listed failure the only one, in 2,620 s of wall time and 3,474 s of processor time. The home's testbench now has 81 runs, all passing under `make hn-tb` |
 | `make model` (`HN_MODEL_THREADS=2`) | the five home node runs and four rumur runs pass with no error and no deadlock, each on two threads and within five minutes: `protocol_line` (3 caches, 1 line, 3 open at once, 72,964 states, 6 s), `protocol_pair` (2 caches, 2 lines, 2 open, 324,993 states, 33 s), `protocol_three` (3 caches, 2 lines, 1 open, 2 queue entries, 1,127,695 states, 202 s) and `pipeline` (1 replay slot, 187,520 states, 75 s). Every protocol run has split acknowledgements, store at grant and the fence model on. `protocol_three` leaves out two or more transactions open at once, and `pipeline` a second core request in the replay queue. The home node figures are in `doc/hn/models.rst` |
 | `make formal` (each job run alone with `make formal-<job>`, at most three at once) | RTL of ee65a8f. "No message for a queued line" proved by k-induction at depth 6 (`queued_step`, 132 s, base case in `all_bmc`). Single ownership, dirty data once and the MSHR retire bound are not proved, only bounded at depth 27 from reset (`open_bmc`, abc bmc3, time-out at 3,600 s). The harness invariants and home rules are bounded at depth 25 from reset (`all_bmc`, every assertion and invariant, abc bmc3, time-out at 3,600 s), and the home rules alone at depth 18 (`home_bmc`, time-out at 540 s). Seven of the nine covers are reached, and the M grant to cache 1 and the memory write are not reached in 31 steps (`reach`, time-out at 3,600 s). `make formal-sim` passes ten seeds. The induction and pdr jobs of the four properties, `open_pdr`, `base_bmc` and the step jobs of the three open properties were not run |
 | bound SVA | each of the four properties runs as a bound assertion in `make test`, and each was seen failing on a broken copy of this release's RTL, listed in `doc/verification.rst` section 6 |
@@ -187,7 +187,7 @@ Other runs, each with its target:
 | `make eqy` | the planted control is found different; the earlier results for rows 24 and 26 were false passes of eqy's sat strategy and are withdrawn (the target now uses the sby strategy); row 26 differs in four of five builds |
 | `make gls` | reset and read tests passed on the layout netlist of this release's RTL, with the registered core grant (`make synth-layout` then `make gls`, 123,002 cells): read compares 32 beats of 8 lines, 8 requests and 8 CompAcks, no wrong beat; reset finds no unknown control output in 2,265 cycles and reads 18 registers right |
 | `make miter-plru` | mutant row 26 proved unobservable on `jl2_plru` alone by abc pdr at 4 sets of 4 ways, 8 of 8 and 16 of 4, under an assumption argued in `doc/verification.rst` and not proved; the 128-set layout size was undecided after 20 minutes at frame 133 |
-| `make mutants` | 81 deliberate test bugs. The whole table was run on this release's RTL (commit bbbed11) by `taskset -c 2-7 env MUTANT_JOBS=3 make mutants`, which passed with all 67 rows it ran as recorded, in 13,839 s of wall time from an empty compiler cache on six processors of a shared 8-core host. Rows 156 to 160 put the faults of the lost rows 3, 14, 39, 40 and 97 on the lines that now do their jobs. They and rows 92 and 141 were run on the same L2 RTL by `MUTANT_JOBS=2 dv/mutants/run.sh 156 157 158 159 160 92 141`, where 157 to 160 and 92 were killed and 156 survived, and row 141 by `dv/mutants/run.sh 141`, killed by the directed test `tiny/park_reissue_order`. In all 69 are killed, 3 survive (26, 47 and 156, listed below), 1 is equivalent (153, proved by `make miter`) and 8 are lost and not run (3, 11, 14, 23, 24, 39, 40, 97). No line does the job of lost rows 11 and 23 any more, and row 153 carries the fault of row 24. The survivors 26 and 47 survived again under `dv/mutants/run.sh 26 47` on the tree of a149949 (same L2 RTL, `jl2_top_chk` with its reset check) |
+| `make mutants` | 81 deliberate test bugs. The whole table was run on this release's RTL (commit bbbed11) by `taskset -c 2-7 env MUTANT_JOBS=3 make mutants`, which passed with all 67 rows it ran as recorded, in 13,839 s of wall time from an empty compiler cache on six processors of a shared 8-core host. Rows 156 to 160 put the faults of the lost rows 3, 14, 39, 40 and 97 on the lines that now do their jobs. They and rows 92 and 141 were run on the same L2 RTL by `MUTANT_JOBS=2 dv/mutants/run.sh 156 157 158 159 160 92 141`, where 157 to 160 and 92 were killed and 156 survived, and row 141 by `dv/mutants/run.sh 141`, killed by the directed test `tiny/park_reissue_order`. In all 69 are killed, 3 survive (26, 47 and 156, listed below), 1 is equivalent (153, proved by `make miter`) and 8 are lost and not run (3, 11, 14, 23, 24, 39, 40, 97). No line does the job of lost rows 11 and 23 any more, and row 153 carries the fault of row 24. The survivors 26 and 47 survived again under `dv/mutants/run.sh 26 47` on the tree of a149949 (same L2 RTL, `jl2_top_chk` with its reset check). `make mutants` now runs every row from one copy of the RTL that selects the row at run time, and on a clean clone of 858e2a4 under `taskset -c 0,1` it ended with every row as recorded (69 killed, 3 survived, 1 equivalent and 8 lost, not run) in 1,009 s of wall time and 1,702 s of processor time from an empty compiler cache |
 
 ## Known issues
 
@@ -273,12 +273,6 @@ Other runs, each with its target:
 - In mutant rows 90, 91, 94, 95 and 160 a bound checker stops the run before
   the test's own check, so those checks were seen failing only with
   `+verilator+error+limit+1000`.
-- `make mutants` took 3 h 51 min on six processors of a shared host, so
-  it stays outside CI. Rows 2, 36, 38, 42, 43, 46, 47, 52, 60, 80, 93, 94,
-  95, 96, 100 and 154 each compiled most of the Verilator model again (232
-  to 566 s of processor time, against at most 104 s for every other row).
-  Row 2 was checked and changes a class header, which every C++ file
-  includes, so the compiler cache cannot help.
 - `fence_snoop` kills mutant 31 through the order of the line-loss notice
   and a load that finds its line still queued. With the mutant no load
   returned stale data, because the apply still won the pipeline slot.
@@ -321,12 +315,14 @@ Other runs, each with its target:
 - Small arrays of the small and formal builds (two rows) map to tiles under
   the flop limit of 384 bits, where flops would be smaller. Those builds
   are simulated and proved only.
-- Lint, test and elab take 36 minutes on two cores, well over the aim of
-  ten minutes. `.ci/run` on a clean clone of 75c7e38 with an empty HOME
-  under `taskset -c 0,1` passed in 2,175 s (lint 26 s, test 2,137 s, elab
-  12 s), with a layout run on three other cores of the machine. About
-  four fifths of the test time (29 of 36 minutes) is the compiling of the
-  nine testbench builds.
+- `.ci/run` is estimated at about 44 minutes on an idle 2-core machine, well
+  over the aim of ten minutes. The estimate is the processor time of its
+  targets, measured one by one on a clean clone under `taskset -c 0,1` of a
+  shared host, spread over two processors (`doc/verification.rst` section
+  10.3). The whole `.ci/run` with the mutant table has not been timed in one
+  piece. Compiling is most of the time: the ten L2 testbench builds of
+  `make test` take 2,002 s of processor time and the seven builds of the
+  mutant copy 1,362 s, against 141 s for all reference and mutant runs.
 
 ## Home node
 
