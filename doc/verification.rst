@@ -2068,16 +2068,16 @@ The measured and estimated times are listed below. The warm run removed
 ``build/mutants/tb`` after the cold one and ran the target again, so its
 builds came from the compiler cache.
 
-======================== ========== ============== =================
+======================== ========== ============== ===================
 Target                   Wall time  Processor time Two idle processors
-======================== ========== ============== =================
+======================== ========== ============== ===================
 ``make lint``            37 s       37 s           about 20 s
 ``make test``            2,620 s    3,474 s        about 1,740 s
 ``make elab``            34 s       31 s           about 17 s
 ``make mutants``, cold   1,009 s    1,702 s        about 850 s
 ``make mutants``, warm   213 s      395 s          about 200 s
 ``.ci/run``, estimate                              about 2,630 s
-======================== ========== ============== =================
+======================== ========== ============== ===================
 
 The estimate of ``.ci/run`` is about 44 minutes against the limit of 60,
 which leaves about 16 minutes for the build that finishes last and for the
@@ -2089,12 +2089,12 @@ recorded (69 killed, 3 survived, 1 equivalent and 8 lost, not run).
 Step                                            Wall time  Processor time
 =============================================== ========== ==============
 Copy written and linted on five builds          27 s       not measured
-Seven builds of the copy (one, two, four,       905 s      1,362 s
-small, large, sets64, tiny)
+Seven builds of the copy                        905 s      1,362 s
 44 reference runs with select 0                 37 s       73 s
 72 mutant runs                                  39 s       68 s
 =============================================== ========== ==============
 
+The copy was built for one, two, four, small, large, sets64 and tiny.
 Compiling is most of both targets. The ten L2 builds of ``make test`` take
 2,002 s of processor time, and the builds of the copy cannot draw on them
 (section 10.1). The builds four, large and sets64 take 781 s of the 1,362

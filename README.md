@@ -317,9 +317,9 @@ Other runs, each with its target:
   are simulated and proved only.
 - `.ci/run` is estimated at about 44 minutes on an idle 2-core machine, well
   over the aim of ten minutes. The estimate is the processor time of its
-  targets, measured one by one on a clean clone under `taskset -c 0,1` of a
-  shared host, spread over two processors (`doc/verification.rst` section
-  10.3). The whole `.ci/run` with the mutant table has not been timed in one
+  targets, each measured alone on a shared host (`make test` and
+  `make mutants` on a clean clone under `taskset -c 0,1`), spread over two
+  processors (`doc/verification.rst` section 10.3). The whole `.ci/run` with the mutant table has not been timed in one
   piece. Compiling is most of the time: the ten L2 testbench builds of
   `make test` take 2,002 s of processor time and the seven builds of the
   mutant copy 1,362 s, against 141 s for all reference and mutant runs.
