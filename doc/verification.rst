@@ -2872,8 +2872,9 @@ moved 16 rows of ``jl2_req_decide.v`` to new line numbers. On the tree of
 commit 7c79bd8, ``MUTANT_JOBS=2 dv/mutants/run.sh 141 156 157 158 159 160
 92 26 47 41 27`` ran these rows, the two older survivors and the rows
 beside the changed lines again, and every one ended as recorded (8 killed,
-3 survived). The other rows were not run on that RTL. The results of all
-81 rows are listed below, each from its last run.
+3 survived). ``make mutants`` then ran the whole table from the select
+copy on the same RTL (commit 858e2a4, section 10.3), and every row ended as
+recorded. The results of all 81 rows are listed below.
 
 ========== ===== ===================================================================
 Result     Rows  Row numbers
