@@ -121,7 +121,6 @@ def group(old, new, span):
     """Innermost parenthesis group around the difference in both texts."""
     start, old_end, new_end = span
     shift = len(new) - len(old)
-    best = None
     for open_at in range(start - 1, -1, -1):
         if old[open_at] != "(":
             continue
@@ -132,9 +131,8 @@ def group(old, new, span):
             continue
         if any(True for _ in top_level(new, open_at + 1, close_at + shift, ",")):
             continue
-        best = (open_at + 1, len(old) - close_at)
-        break
-    return best
+        return open_at + 1, len(old) - close_at
+    return None
 
 
 def right_side(old, new, span):
