@@ -134,6 +134,41 @@ $(addprefix pnr-unit-,$(PNR_UNITS)): pnr-unit-%: syn-tools
 	  > $(call pnr_log,$*).timing.log 2>&1 \
 	  || { tail -30 $(call pnr_log,$*).timing.log; echo "pnr jl2_$*: timing failed, see $(call pnr_log,$*).timing.log"; exit 1; }
 
+# ============================================================================
+# Unit port budgets
+# ============================================================================
+# The layout build of jl2_top is synthesized with its ten units kept as
+# modules, the nets between them are timed at WC by syn/unit_boundaries.tcl,
+# and syn/unit_budgets.py writes the budgets of every unit port to
+# syn/jl2_unit_budgets.sdc. The units are marked in the flow's canonical RTL
+# before synthesis, because their module names hold a $ that the flow's
+# SYNTH_KEEP_MODULES does not pass through.
+PARAMS_budgets  := $(PARAMS_layout)
+BUDGET_DIR      := $(SYN_DIR)/budgets
+BUDGET_RESULTS   = $(abspath $(BUDGET_DIR))/results/asap7/jl2_budgets/base
+BUDGET_MODULES   = $(foreach u,$(PNR_UNITS),jl2_$(u)?jl2_top.u_$(u))
+
+.PHONY: synth-budgets
+synth-budgets: syn-tools
+	@mkdir -p $(BUDGET_DIR)
+	@echo "synth-budgets: $(PARAMS_budgets), units kept"
+	@$(call flow_make,budgets) $(BUDGET_RESULTS)/1_1_yosys_canonicalize.rtlil > $(BUDGET_DIR)/synth.log 2>&1 \
+	  || { tail -30 $(BUDGET_DIR)/synth.log; echo "synth-budgets: flow failed, see $(BUDGET_DIR)/synth.log"; exit 1; }
+	@grep -q keep_hierarchy $(BUDGET_RESULTS)/1_1_yosys_canonicalize.rtlil \
+	  || yosys -q -p "read_rtlil $(BUDGET_RESULTS)/1_1_yosys_canonicalize.rtlil; \
+	    setattr -mod -set keep_hierarchy 1 $(BUDGET_MODULES); \
+	    write_rtlil $(BUDGET_RESULTS)/1_1_yosys_canonicalize.rtlil" >> $(BUDGET_DIR)/synth.log 2>&1
+	@test "$$(grep -c '^attribute .keep_hierarchy' $(BUDGET_RESULTS)/1_1_yosys_canonicalize.rtlil)" = "$(words $(PNR_UNITS))" \
+	  || { echo "synth-budgets: not every unit is marked to be kept"; exit 1; }
+	@$(call flow_make,budgets) synth >> $(BUDGET_DIR)/synth.log 2>&1 \
+	  || { tail -30 $(BUDGET_DIR)/synth.log; echo "synth-budgets: flow failed, see $(BUDGET_DIR)/synth.log"; exit 1; }
+	@rm -f $(call syn_reports,budgets)/jl2_unit_boundaries.rpt
+	@$(call flow_make,budgets) RUN_SCRIPT=$(abspath syn/unit_boundaries.tcl) RUN_LOG_NAME_STEM=jl2_unit_boundaries run \
+	  > $(BUDGET_DIR)/timing.log 2>&1 \
+	  || { tail -30 $(BUDGET_DIR)/timing.log; echo "synth-budgets: timing failed, see $(BUDGET_DIR)/timing.log"; exit 1; }
+	@python3 syn/unit_budgets.py $(BUDGET_RESULTS)/1_2_yosys.v \
+	  $(call syn_reports,budgets)/jl2_unit_boundaries.rpt syn/jl2_unit_budgets.sdc
+
 # One unit of the layout build synthesized alone, with the layout's ABC
 # script, for its cell count
 $(foreach u,$(PNR_UNITS),$(eval PARAMS_unit_$(u) := $(call pnr_params,$(u))))
