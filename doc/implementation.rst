@@ -46,19 +46,21 @@ flops and builds larger ones from the ASAP7 register-file macros ``fakeregfile_1
 ``fakeregfile_64x64`` and ``fakeregfile_32x46``. Synthesis treats the macros
 as black boxes. Their LEF and Liberty views come from the platform through
 ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, and their GDS is allowed to be
-empty (``GDS_ALLOW_EMPTY``). The Liberty views have a single corner, so both
-analysis corners read them. The models in ``rtl/ram/sim`` are used only in
-simulation.
+empty (``GDS_ALLOW_EMPTY``). The Liberty views are characterised at the
+typical corner only (``tt_1.0_25.0``, 0.7 V, 25 C), so both analysis corners
+read them and the SDC corrects their slow-corner timing (section 3). The
+models in ``rtl/ram/sim`` are used only in simulation.
 
 3 Constraints
 =============
 
-One clock, ``clk``, has a period of 2778 ps (360 MHz). Every neighbour is
-assumed to launch and capture on flops at the port and to use 30% of the
-cycle for its own logic and wire, which leaves a unit 70% of the cycle from
-an input to a flop and from a flop to an output. The same SDC serves
-``jl2_top`` and every unit laid out by ``make pnr``. It names a unit only for
-the one port pair that has a budget of its own (section 7.3).
+One clock, ``clk``, has a period of 2778 ps (360 MHz). At a port of
+``jl2_top`` every neighbour is assumed to launch and capture on flops and to
+use 30% of the cycle for its own logic and wire, which leaves the design 70%
+of the cycle from an input to a flop and from a flop to an output. The same
+SDC serves ``jl2_top`` and every unit laid out by ``make pnr``. A port
+between two units takes its maximum delay from the generated budget file
+``syn/jl2_unit_budgets.sdc`` instead, as section 7.3 describes.
 
 Input and output delays are given from the clock pin of one register of the
 design (``-reference_pin``). Before clock-tree synthesis that pin has an ideal
@@ -75,11 +77,13 @@ minimum and maximum delay.
 ====================== ========== ==============================================
 Constraint             Value      Ports
 ====================== ========== ==============================================
-Input delay, maximum   833 ps     All inputs but ``clk`` and the one below
-Input delay, maximum   2,378 ps   ``iq_apply_grant`` of ``jl2_inv_queue``
+Input delay, maximum   833 ps     Inputs of ``jl2_top`` but ``clk``, and unit
+                                  inputs driven from them
+Input delay, maximum   generated  Unit inputs driven by another unit
 Input delay, minimum   40 ps      All inputs but ``clk``
-Output delay, maximum  833 ps     All outputs but the one below
-Output delay, maximum  400 ps     ``iq_apply_grant`` of ``jl2_req_pipe``
+Output delay, maximum  833 ps     Outputs of ``jl2_top``, and unit outputs that
+                                  drive them
+Output delay, maximum  generated  Unit outputs that drive another unit
 Output delay, minimum  -20 ps     Outputs not reached from a register-file tile
 Output delay, minimum  -140 ps    Outputs reached from a register-file tile
                                   through logic alone
@@ -87,15 +91,38 @@ Driving cell           BUFx2      All inputs but ``clk``
 Load                   4.0 fF     All outputs
 ====================== ========== ==============================================
 
-The register-file Liberty views have one corner, so an output driven from a
-tile without a flop is hold-checked at BC with the 218 ps clock-to-data delay
-of that view. The platform's cells are about twice as fast at BC as at WC
-(``DFFHQNx1`` clock to ``QN`` 78 ps at WC and 39 ps at BC), so the tile can be
-113 ps faster at BC than its view. Such an output therefore has 120 ps of
-extra hold margin, given as a lower minimum output delay. The SDC finds
-these outputs itself by tracing the fan-out of every tile output pin to the
-ports, so the same file serves every unit and the top (review row T5, section
-7.4).
+The register-file views give a tile the typical timing at both corners: a
+clock to data delay of 218 ps and a setup time of 50 ps. The platform's
+``DFFHQNx1`` clock to ``QN`` is 1.41 to 1.58 times as long in the SS library
+as in the TT one (1.48 at 20 ps input slew and 2.9 fF), and about 0.72 times
+as long in the FF one. The SDC therefore scales the late cell delays and
+setup checks of every tile by 1.5 (``set_timing_derate -late`` on the tile
+Liberty cells), so a tile read is timed at 327 ps and a tile setup at 75 ps.
+Early delays keep the typical view, so hold at BC is not eased. The late
+factor also applies to setup at BC, where it is only pessimistic.
+
+For hold, an output driven from a tile without a flop is checked at BC with
+the typical 218 ps, while at the FF corner the tile can be about 61 ps
+faster. Such an output therefore has 120 ps of extra hold margin, given as a
+lower minimum output delay. The SDC finds these outputs itself by tracing
+the fan-out of every tile output pin to the ports, so the same file serves
+every unit and the top (review row T5, section 7.4).
+
+``make tile-paths`` (``syn/tile_paths.tcl``) reports the worst tile paths of
+each synthesized build with the derate and again without it, and prints the
+worst of each kind in full to its log. The tile paths of the layout build
+are listed below.
+
+========================================= ============ ============ ==========
+Path, check and corner                    Derated      Typical      Tile arc
+========================================= ============ ============ ==========
+Tile read of ``jl2_data_ctrl`` to a P4    +1,060.7 ps  +1,169.7 ps  327 / 218
+beat flop of ``jl2_req_pipe``, setup WC                             ps
+Victim line register to a tile read       +1,150.4 ps  +1,175.4 ps  75 / 50 ps
+address of ``jl2_victim_buf``, setup WC                             setup
+Fill buffer tile of ``jl2_mshr`` to a     +198.0 ps    +198.0 ps    218 ps
+data tile of ``jl2_data_ctrl``, hold BC
+========================================= ============ ============ ==========
 
 The analysis corners are listed below.
 
@@ -358,110 +385,152 @@ when the units got M6 and M7.
 7.3 Paths between units
 -----------------------
 
-Paths between units are timed in two ways. ``make synth`` times the whole
-``jl2_top`` of the layout and default builds at WC, flattened, so every path
-that crosses units is timed whole against 2,778 ps before placement
-(section 5). In ``make pnr`` each unit is timed against the port budgets of
-section 3. They leave 1,945 ps from an input to a flop and from a flop to an
-output, which is correct where the other side of the port starts or ends at
-a flop.
+``make synth`` times the whole ``jl2_top`` of the layout and default builds
+at WC, flattened, so every path that crosses units is timed whole against
+2,778 ps before placement (section 5). In ``make pnr`` each unit is timed on
+its own, and at every port to another unit it gets a share of the cycle
+taken from the timing of the flat top. The output delay of the driving unit
+and the input delay of every unit that it drives add up to the period, so
+the two unit runs on either side of a boundary together check the whole
+cycle, also where a path passes a unit without a flop.
 
-A path from a unit input to a unit output without a flop breaks that rule,
-because it needs both budgets and is left 1,112 ps. Such paths are found on
-the synthesized netlist of every unit by ``syn/comb_paths.tcl`` (OpenSTA,
-fan-out of every input traced to the outputs) and written to
-``jl2_comb_paths.rpt`` beside the flow's reports. The paths of the layout
-build are listed below, one row per output bus, with every input bus that
-reaches it. The delay is the longest logic delay at WC from the input port,
-and the slack is that of the path against both budgets. They were measured
-by the synthesis step of ``make pnr-unit-<unit>``, on the RTL of commit
-5a065fd and, for ``jl2_req_pipe`` and ``jl2_core_if``, on that of commit
-ee65a8f, which cuts the paths that missed.
+``make synth-budgets`` synthesizes the layout build with its ten units kept
+as modules (``build/syn/budgets``) and times every net between two units at
+WC with the tile derate (``syn/unit_boundaries.tcl``). ``syn/unit_budgets.py``
+then takes the worst path through the driving pin of each net, with its
+arrival A and slack S, and places the port at A + S × w in the cycle of
+period T. The share w = A / (T − S) is the part of the path before the port,
+held between 0.25 and 0.75, so the driver of a port straight from a flop
+still has room for its wire to the pin. The driving unit gets T minus that
+point as its maximum output delay and every receiving unit the point as its
+maximum input delay. A bus takes the earliest point of its bits. A unit port
+that is also a port of ``jl2_top``, or that no timed path passes, keeps the
+budget of section 3. The result is written to ``syn/jl2_unit_budgets.sdc``,
+which ``syn/jl2_top.sdc`` reads for the unit named by ``current_design``.
+The file must be generated again when a unit boundary or its timing
+changes.
 
-============== ======================== ============================================ ========== =========
-Unit           Output                   Inputs                                       Delay      Slack
-============== ======================== ============================================ ========== =========
-jl2_mshr       ``ack_line``             ``alloc_idx``, ``tgt_park_idx``,             739.4 ps   +372.6 ps
+The budgets of the layout build on the RTL of commit 1ce8413 give 7,897
+driving bits and 9,482 receiving bits their own delays. The worst boundaries
+are listed below, one row per bus.
+
+============== ======================== ============== ========================= ========== ========== =========== ==========
+Driving unit   Output                   Receiving unit Input                     Arrival    Slack      Output      Input
+                                                                                                       delay       delay
+============== ======================== ============== ========================= ========== ========== =========== ==========
+jl2_mshr       ``inst_idx``             jl2_req_pipe   ``mshr_inst_idx``         94.1 ps    +744.6 ps  2,497.8 ps  280.2 ps
+jl2_mshr       ``inst_prim_op``         jl2_req_pipe   ``mshr_inst_prim_op``     496.7 ps   +744.6 ps  2,095.1 ps  682.9 ps
+jl2_mshr       ``inst_prim_valid``      jl2_req_pipe   ``mshr_inst_prim_valid``  554.0 ps   +752.6 ps  2,018.1 ps  759.9 ps
+jl2_mshr       ``inst_prim_size64``     jl2_req_pipe   ``mshr_inst_prim_size64`` 537.6 ps   +757.7 ps  2,038.8 ps  739.2 ps
+jl2_core_if    ``creq_next_valid``      jl2_req_pipe   ``core_creq_next_valid``  1,342.0 ps +870.4 ps  823.7 ps    1,954.3 ps
+jl2_mshr       ``inst_valid``           jl2_req_pipe   ``mshr_inst_valid``       425.3 ps   +872.0 ps  2,134.7 ps  643.3 ps
+jl2_core_if    ``creq_valid``           jl2_req_pipe   ``core_creq_valid``       1,179.8 ps +901.8 ps  1,031.1 ps  1,746.9 ps
+jl2_core_if    ``creq_next_op``         jl2_req_pipe   ``core_creq_next_op``     949.1 ps   +940.9 ps  1,344.6 ps  1,433.4 ps
+jl2_req_pipe   ``iq_apply_grant``       jl2_inv_queue  ``iq_apply_grant``        1,653.6 ps +949.2 ps  412.5 ps    2,365.5 ps
+jl2_fabric_if  ``mshr_ack_sent``        jl2_mshr       ``ack_sent``              1,191.6 ps +951.1 ps  966.0 ps    1,812.0 ps
+jl2_mshr       ``ack_valid``            jl2_fabric_if  ``mshr_ack_valid``        981.1 ps   +951.1 ps  1,286.1 ps  1,491.9 ps
+jl2_mshr       ``retire_idx``           jl2_req_pipe   ``mshr_retire_idx``       103.2 ps   +951.1 ps  2,437.4 ps  340.6 ps
+jl2_req_pipe   ``mshr_tgt_park_valid``  jl2_mshr       ``tgt_park_valid``        381.9 ps   +951.1 ps  2,158.3 ps  619.7 ps
+============== ======================== ============== ========================= ========== ========== =========== ==========
+
+The grant of the invalidation queue (``iq_apply_grant``), which
+``jl2_req_pipe`` decides in the cycle that its inputs from ``jl2_mshr``,
+``jl2_core_if`` and ``jl2_data_ctrl`` arrive, is among them. It leaves
+``jl2_req_pipe`` 2,365.5 ps and ``jl2_inv_queue`` 412.5 ps for the few gates
+into its flops.
+
+Paths from a unit input to a unit output without a flop are found on the
+synthesized netlist of every unit by ``syn/comb_paths.tcl`` (OpenSTA, fan-out
+of every input traced to the outputs) and written to ``jl2_comb_paths.rpt``
+beside the flow's reports, with their slack against the budgets of both
+ports. The paths of the layout build are listed below, one row per output
+bus, with every input bus that reaches it. The delay is the longest logic
+delay at WC from the input port. They were measured by the synthesis step of
+``make pnr-unit-<unit>``, on the RTL of commit 5a065fd and, for
+``jl2_req_pipe`` and ``jl2_core_if``, on that of commit ee65a8f, which
+registers the core grant and the response slot reservation of
+``jl2_req_pipe`` (``core_creq_grant``, ``core_rsp_reserve``).
+
+============== ======================== ============================================ ==========
+Unit           Output                   Inputs                                       Delay
+============== ======================== ============================================ ==========
+jl2_mshr       ``ack_line``             ``alloc_idx``, ``tgt_park_idx``,             739.4 ps
                                         ``tgt_park_valid``, ``tgt_park_join``,
                                         ``alloc_valid``, ``tgt_done_idx``,
                                         ``tgt_done_valid``, ``inst_done_idx``,
                                         ``inst_done_valid``
-jl2_mshr       ``ack_queued``           ``alloc_idx``, ``tgt_park_idx``,             676.1 ps   +435.9 ps
+jl2_mshr       ``ack_queued``           ``alloc_idx``, ``tgt_park_idx``,             676.1 ps
                                         ``tgt_park_join``, ``alloc_valid``,
                                         ``tgt_park_valid``, ``tgt_done_valid``,
                                         ``tgt_done_idx``, ``inst_done_idx``,
                                         ``inst_done_valid``, ``iq_line_flat``,
                                         ``iq_valid_vec``
-jl2_mshr       ``ack_txn``              ``alloc_idx``, ``tgt_park_idx``,             679.5 ps   +432.5 ps
+jl2_mshr       ``ack_txn``              ``alloc_idx``, ``tgt_park_idx``,             679.5 ps
                                         ``tgt_park_valid``, ``tgt_park_join``,
                                         ``alloc_valid``, ``tgt_done_idx``,
                                         ``tgt_done_valid``, ``inst_done_idx``,
                                         ``inst_done_valid``
-jl2_mshr       ``ack_valid``            ``alloc_idx``, ``alloc_valid``,              570.5 ps   +541.5 ps
+jl2_mshr       ``ack_valid``            ``alloc_idx``, ``alloc_valid``,              570.5 ps
                                         ``tgt_park_valid``, ``tgt_park_idx``,
                                         ``tgt_park_join``, ``tgt_done_idx``,
                                         ``tgt_done_valid``, ``inst_done_idx``,
                                         ``inst_done_valid``
-jl2_mshr       ``lk_drain``             ``lk_line``                                  470.8 ps   +641.2 ps
-jl2_mshr       ``lk_hit``               ``lk_line``                                  519.1 ps   +592.9 ps
-jl2_mshr       ``lk_idx``               ``lk_line``                                  496.9 ps   +615.1 ps
-jl2_mshr       ``req_line``             ``alloc_valid``, ``alloc_line``              387.6 ps   +724.4 ps
-jl2_mshr       ``req_op``               ``alloc_valid``, ``alloc_kind``              373.1 ps   +738.9 ps
-jl2_mshr       ``req_queued``           ``alloc_valid``, ``iq_line_flat``,           386.1 ps   +725.9 ps
+jl2_mshr       ``lk_drain``             ``lk_line``                                  470.8 ps
+jl2_mshr       ``lk_hit``               ``lk_line``                                  519.1 ps
+jl2_mshr       ``lk_idx``               ``lk_line``                                  496.9 ps
+jl2_mshr       ``req_line``             ``alloc_valid``, ``alloc_line``              387.6 ps
+jl2_mshr       ``req_op``               ``alloc_valid``, ``alloc_kind``              373.1 ps
+jl2_mshr       ``req_queued``           ``alloc_valid``, ``iq_line_flat``,           386.1 ps
                                         ``iq_valid_vec``
-jl2_mshr       ``req_retain``           ``alloc_valid``, ``alloc_kind``              370.4 ps   +741.6 ps
-jl2_mshr       ``req_txn``              ``alloc_valid``, ``alloc_idx``               386.1 ps   +725.9 ps
-jl2_mshr       ``req_valid``            ``alloc_valid``                              380.0 ps   +732.0 ps
-jl2_mshr       ``rsv_ways``             ``rsv_set``                                  550.8 ps   +561.2 ps
-jl2_snoop      ``iq_push_valid``        ``tag_snp_rd_row``, ``iq_line_flat``,        404.0 ps   +708.0 ps
+jl2_mshr       ``req_retain``           ``alloc_valid``, ``alloc_kind``              370.4 ps
+jl2_mshr       ``req_txn``              ``alloc_valid``, ``alloc_idx``               386.1 ps
+jl2_mshr       ``req_valid``            ``alloc_valid``                              380.0 ps
+jl2_mshr       ``rsv_ways``             ``rsv_set``                                  550.8 ps
+jl2_snoop      ``iq_push_valid``        ``tag_snp_rd_row``, ``iq_line_flat``,        404.0 ps
                                         ``iq_valid_vec``, ``tag_wr_row``,
                                         ``tag_wr_set``, ``tag_wr_en``, ``iq_full``
-jl2_snoop      ``tag_snp_rd_en``        ``snp_in_valid``                             257.4 ps   +854.6 ps
-jl2_snoop      ``tag_snp_rd_set``       ``snp_in_valid``, ``snp_in_line``            276.1 ps   +835.9 ps
-jl2_snoop      ``vb_snp_idx``           ``vb_line_flat``, ``vb_valid_vec``,          409.0 ps   +703.0 ps
+jl2_snoop      ``tag_snp_rd_en``        ``snp_in_valid``                             257.4 ps
+jl2_snoop      ``tag_snp_rd_set``       ``snp_in_valid``, ``snp_in_line``            276.1 ps
+jl2_snoop      ``vb_snp_idx``           ``vb_line_flat``, ``vb_valid_vec``,          409.0 ps
                                         ``vb_state_flat``
-jl2_snoop      ``vb_snp_valid``         ``vb_line_flat``, ``vb_state_flat``,         455.1 ps   +656.9 ps
+jl2_snoop      ``vb_snp_valid``         ``vb_line_flat``, ``vb_state_flat``,         455.1 ps
                                         ``vb_valid_vec``, ``iq_line_flat``,
                                         ``tag_snp_rd_row``, ``iq_valid_vec``,
                                         ``vb_data_vld_vec``
-jl2_fabric_if  ``mshr_ack_blocked``     ``mshr_ack_queued``, ``mshr_ack_valid``      66.3 ps    +1,045.7
-                                                                                                ps
-jl2_fabric_if  ``mshr_ack_sent``        ``mshr_ack_valid``, ``mshr_ack_queued``,     113.0 ps   +999.0 ps
+jl2_fabric_if  ``mshr_ack_blocked``     ``mshr_ack_queued``, ``mshr_ack_valid``      66.3 ps
+jl2_fabric_if  ``mshr_ack_sent``        ``mshr_ack_valid``, ``mshr_ack_queued``,     113.0 ps
                                         ``snp_rsp_valid``
-jl2_fabric_if  ``mshr_req_blocked``     ``mshr_req_queued``, ``mshr_req_valid``      68.4 ps    +1,043.6
-                                                                                                ps
-jl2_fabric_if  ``mshr_req_sent``        ``vb_req_line``, ``iq_line_flat``,           440.4 ps   +671.6 ps
+jl2_fabric_if  ``mshr_req_blocked``     ``mshr_req_queued``, ``mshr_req_valid``      68.4 ps
+jl2_fabric_if  ``mshr_req_sent``        ``vb_req_line``, ``iq_line_flat``,           440.4 ps
                                         ``iq_valid_vec``, ``mshr_req_valid``,
                                         ``mshr_req_queued``, ``vb_req_valid``
-jl2_fabric_if  ``snp_dat_sent``         ``vb_dat_line``, ``iq_line_flat``,           461.3 ps   +650.7 ps
+jl2_fabric_if  ``snp_dat_sent``         ``vb_dat_line``, ``iq_line_flat``,           461.3 ps
                                         ``iq_valid_vec``, ``snp_dat_valid``,
                                         ``vb_dat_valid``
-jl2_fabric_if  ``snp_rsp_sent``         ``mshr_ack_valid``, ``mshr_ack_queued``,     238.2 ps   +873.8 ps
+jl2_fabric_if  ``snp_rsp_sent``         ``mshr_ack_valid``, ``mshr_ack_queued``,     238.2 ps
                                         ``snp_rsp_valid``
-jl2_fabric_if  ``vb_dat_sent``          ``vb_dat_line``, ``iq_line_flat``,           493.2 ps   +618.8 ps
+jl2_fabric_if  ``vb_dat_sent``          ``vb_dat_line``, ``iq_line_flat``,           493.2 ps
                                         ``iq_valid_vec``, ``snp_dat_valid``,
                                         ``vb_dat_valid``
-jl2_fabric_if  ``vb_req_blocked``       ``vb_req_line``, ``iq_line_flat``,           332.1 ps   +779.9 ps
+jl2_fabric_if  ``vb_req_blocked``       ``vb_req_line``, ``iq_line_flat``,           332.1 ps
                                         ``iq_valid_vec``, ``vb_req_valid``
-jl2_fabric_if  ``vb_req_sent``          ``vb_req_line``, ``iq_line_flat``,           425.9 ps   +686.1 ps
+jl2_fabric_if  ``vb_req_sent``          ``vb_req_line``, ``iq_line_flat``,           425.9 ps
                                         ``iq_valid_vec``, ``mshr_req_valid``,
                                         ``vb_req_valid``, ``mshr_req_queued``
-jl2_inv_queue  ``iq_apply_urgent``      ``fence_wait``, ``msg_wait``                 115.4 ps   +996.6 ps
-jl2_regs       ``s_apb_prdata``         ``s_apb_paddr``, ``rst_n``,                  367.5 ps   +744.5 ps
+jl2_inv_queue  ``iq_apply_urgent``      ``fence_wait``, ``msg_wait``                 115.4 ps
+jl2_regs       ``s_apb_prdata``         ``s_apb_paddr``, ``rst_n``,                  367.5 ps
                                         ``s_apb_penable``, ``s_apb_psel``,
                                         ``victim_busy``, ``mshr_busy``,
                                         ``snoop_busy``, ``outstanding``,
                                         ``iq_count``, ``s_apb_pwrite``,
                                         ``cfg_node_id``, ``init_done``
-jl2_regs       ``s_apb_pready``         ``rst_n``                                    41.8 ps    +1,070.2
-                                                                                                ps
-jl2_regs       ``s_apb_pslverr``        ``s_apb_paddr``, ``rst_n``,                  294.0 ps   +818.0 ps
+jl2_regs       ``s_apb_pready``         ``rst_n``                                    41.8 ps
+jl2_regs       ``s_apb_pslverr``        ``s_apb_paddr``, ``rst_n``,                  294.0 ps
                                         ``s_apb_penable``, ``s_apb_psel``
-jl2_req_pipe   ``core_rsp2_data``       ``dc_rd_data0``, ``dc_rd_data1``             217.0 ps   +895.0 ps
-jl2_req_pipe   ``core_rsp_data``        ``dc_rd_data0``, ``dc_rd_data1``             248.2 ps   +863.8 ps
-jl2_req_pipe   ``dc_wr_data``           ``mshr_fill_rd_data``                        41.5 ps    +1,070.5
-                                                                                                ps
-jl2_req_pipe   ``iq_apply_grant``       ``mshr_inst_prim_op``, ``core_rsp_free``,    1,133.2 ps +411.8 ps
+jl2_req_pipe   ``core_rsp2_data``       ``dc_rd_data0``, ``dc_rd_data1``             217.0 ps
+jl2_req_pipe   ``core_rsp_data``        ``dc_rd_data0``, ``dc_rd_data1``             248.2 ps
+jl2_req_pipe   ``dc_wr_data``           ``mshr_fill_rd_data``                        41.5 ps
+jl2_req_pipe   ``iq_apply_grant``       ``mshr_inst_prim_op``, ``core_rsp_free``,    1,133.2 ps
                                         ``mshr_drain_vec``, ``mshr_free_vec``,
                                         ``dc_wb_hold``, ``mshr_inst_prim_size64``,
                                         ``vb_free_vec``, ``mshr_inst_prim_valid``,
@@ -472,83 +541,62 @@ jl2_req_pipe   ``iq_apply_grant``       ``mshr_inst_prim_op``, ``core_rsp_free``
                                         ``core_creq_next_valid``,
                                         ``core_creq_valid``, ``iq_apply_valid``,
                                         ``iq_apply_urgent``
-jl2_req_pipe   ``iq_drop_line``         ``iq_line_flat``, ``iq_valid_vec``           538.1 ps   +573.9 ps
-jl2_req_pipe   ``iq_drop_valid``        ``iq_line_flat``, ``iq_valid_vec``           488.4 ps   +623.6 ps
-jl2_req_pipe   ``mshr_inst_grant``      ``dc_wb_hold``, ``mshr_inst_prim_op``,       386.7 ps   +725.3 ps
+jl2_req_pipe   ``iq_drop_line``         ``iq_line_flat``, ``iq_valid_vec``           538.1 ps
+jl2_req_pipe   ``iq_drop_valid``        ``iq_line_flat``, ``iq_valid_vec``           488.4 ps
+jl2_req_pipe   ``mshr_inst_grant``      ``dc_wb_hold``, ``mshr_inst_prim_op``,       386.7 ps
                                         ``core_rsp_free``,
                                         ``mshr_inst_prim_size64``,
                                         ``mshr_inst_prim_valid``,
                                         ``mshr_inst_kind``, ``snp_op_valid``,
                                         ``mshr_inst_valid``, ``mshr_inst_aged``
-jl2_req_pipe   ``mshr_tgt_park_valid``  ``mshr_retire_idx``, ``mshr_retire_valid``   301.6 ps   +810.4 ps
-jl2_req_pipe   ``snp_data``             ``dc_rd_data0``, ``dc_rd_data1``             162.0 ps   +950.0 ps
-jl2_req_pipe   ``snp_op_grant``         ``dc_wb_hold``, ``mshr_inst_prim_op``,       451.4 ps   +660.6 ps
+jl2_req_pipe   ``mshr_tgt_park_valid``  ``mshr_retire_idx``, ``mshr_retire_valid``   301.6 ps
+jl2_req_pipe   ``snp_data``             ``dc_rd_data0``, ``dc_rd_data1``             162.0 ps
+jl2_req_pipe   ``snp_op_grant``         ``dc_wb_hold``, ``mshr_inst_prim_op``,       451.4 ps
                                         ``core_rsp_free``,
                                         ``mshr_inst_prim_size64``,
                                         ``mshr_inst_prim_valid``,
                                         ``mshr_inst_kind``, ``mshr_inst_valid``,
                                         ``snp_op_valid``, ``mshr_inst_aged``
-jl2_req_pipe   ``vb_alloc_valid``       ``iq_line_flat``, ``iq_valid_vec``           476.3 ps   +635.7 ps
-jl2_req_pipe   ``vb_data``              ``dc_rd_data0``, ``dc_rd_data1``             207.8 ps   +904.2 ps
-jl2_core_if    ``creq_addr``            ``s_core_req_addr``                          145.0 ps   +967.0 ps
-jl2_core_if    ``creq_amo``             ``s_core_req_amo``                           88.4 ps    +1,023.6
-                                                                                                ps
-jl2_core_if    ``creq_id``              ``s_core_req_id``                            57.8 ps    +1,054.2
-                                                                                                ps
-jl2_core_if    ``creq_next_addr``       ``s_core_req_addr``                          259.4 ps   +852.6 ps
-jl2_core_if    ``creq_next_amo``        ``s_core_req_amo``                           149.2 ps   +962.8 ps
-jl2_core_if    ``creq_next_id``         ``s_core_req_id``                            144.8 ps   +967.2 ps
-jl2_core_if    ``creq_next_op``         ``s_core_req_op``                            163.8 ps   +948.2 ps
-jl2_core_if    ``creq_next_size``       ``s_core_req_size``                          163.0 ps   +949.0 ps
-jl2_core_if    ``creq_next_valid``      ``s_core_req_wstrb``, ``s_core_req_size``,   457.1 ps   +654.9 ps
+jl2_req_pipe   ``vb_alloc_valid``       ``iq_line_flat``, ``iq_valid_vec``           476.3 ps
+jl2_req_pipe   ``vb_data``              ``dc_rd_data0``, ``dc_rd_data1``             207.8 ps
+jl2_core_if    ``creq_addr``            ``s_core_req_addr``                          145.0 ps
+jl2_core_if    ``creq_amo``             ``s_core_req_amo``                           88.4 ps
+jl2_core_if    ``creq_id``              ``s_core_req_id``                            57.8 ps
+jl2_core_if    ``creq_next_addr``       ``s_core_req_addr``                          259.4 ps
+jl2_core_if    ``creq_next_amo``        ``s_core_req_amo``                           149.2 ps
+jl2_core_if    ``creq_next_id``         ``s_core_req_id``                            144.8 ps
+jl2_core_if    ``creq_next_op``         ``s_core_req_op``                            163.8 ps
+jl2_core_if    ``creq_next_size``       ``s_core_req_size``                          163.0 ps
+jl2_core_if    ``creq_next_valid``      ``s_core_req_wstrb``, ``s_core_req_size``,   457.1 ps
                                         ``s_core_req_addr``, ``s_core_req_op``,
                                         ``s_core_req_amo``, ``rst_n``,
                                         ``s_core_req_valid``
-jl2_core_if    ``creq_next_wdata``      ``s_core_req_wdata``                         144.8 ps   +967.2 ps
-jl2_core_if    ``creq_next_wstrb``      ``s_core_req_op``, ``s_core_req_addr``,      399.7 ps   +712.3 ps
+jl2_core_if    ``creq_next_wdata``      ``s_core_req_wdata``                         144.8 ps
+jl2_core_if    ``creq_next_wstrb``      ``s_core_req_op``, ``s_core_req_addr``,      399.7 ps
                                         ``s_core_req_size``, ``s_core_req_wstrb``
-jl2_core_if    ``creq_op``              ``s_core_req_op``                            129.9 ps   +982.1 ps
-jl2_core_if    ``creq_size``            ``s_core_req_size``                          93.0 ps    +1,019.0
-                                                                                                ps
-jl2_core_if    ``creq_valid``           ``s_core_req_wstrb``, ``s_core_req_size``,   387.7 ps   +724.3 ps
+jl2_core_if    ``creq_op``              ``s_core_req_op``                            129.9 ps
+jl2_core_if    ``creq_size``            ``s_core_req_size``                          93.0 ps
+jl2_core_if    ``creq_valid``           ``s_core_req_wstrb``, ``s_core_req_size``,   387.7 ps
                                         ``rst_n``, ``s_core_req_addr``,
                                         ``s_core_req_op``, ``s_core_req_valid``,
                                         ``s_core_req_amo``
-jl2_core_if    ``creq_wdata``           ``s_core_req_wdata``                         88.0 ps    +1,024.0
-                                                                                                ps
-jl2_core_if    ``creq_wstrb``           ``s_core_req_op``, ``s_core_req_addr``,      379.9 ps   +732.1 ps
+jl2_core_if    ``creq_wdata``           ``s_core_req_wdata``                         88.0 ps
+jl2_core_if    ``creq_wstrb``           ``s_core_req_op``, ``s_core_req_addr``,      379.9 ps
                                         ``s_core_req_size``, ``s_core_req_wstrb``
-jl2_core_if    ``s_core_req_ready``     ``rst_n``                                    85.7 ps    +1,026.3
-                                                                                                ps
-jl2_core_if    ``s_core_rsp_valid``     ``rst_n``                                    132.9 ps   +979.1 ps
-============== ======================== ============================================ ========== =========
+jl2_core_if    ``s_core_req_ready``     ``rst_n``                                    85.7 ps
+jl2_core_if    ``s_core_rsp_valid``     ``rst_n``                                    132.9 ps
+============== ======================== ============================================ ==========
 
 ``jl2_data_ctrl``, ``jl2_victim_buf`` and ``jl2_tag_array`` have no such
-path. Before the cut of commit ee65a8f, ``jl2_req_pipe`` decided the grant
-of a core request and the reservation of its response slots back into
-``jl2_core_if`` (``core_creq_grant``, ``core_rsp_reserve``) in the cycle
-that its inputs from ``jl2_mshr``, ``jl2_victim_buf``, ``jl2_data_ctrl`` and
-``jl2_core_if`` arrived. Those 20 pairs of buses missed both budgets by up to
-148.4 ps, and the commit registers both outputs. Every other path fits the
-1,112 ps that the two budgets leave, and its whole path through the
-neighbouring units is timed by ``make synth``.
+path.
 
-The one path that is not cut is the grant of the invalidation queue
-(``iq_apply_grant``), which ``jl2_req_pipe`` decides from the same inputs.
-After the cut it needs 1,133.2 ps, 21.2 ps more than the two budgets leave.
-``jl2_inv_queue`` takes the grant through a few gates into its flops, so
-the SDC gives this port its own budget: 400 ps for ``jl2_inv_queue`` and
-the wire (its maximum input delay is 2,378 ps), and the rest of the cycle
-for ``jl2_req_pipe`` (a maximum output delay of 400 ps). The slack given
-above is against that budget. On its synthesized netlist ``jl2_inv_queue``
-meets its 400 ps with 235 ps to spare.
 
 7.4 Register-file outputs
 -------------------------
 
-The register-file Liberty views have one corner (section 2), so an output
-that a tile drives through logic alone is hold-checked at BC with the slow
-tile delay. Such outputs are not registered. A flop on the read data of
+The register-file Liberty views are typical (section 2), so an output that a
+tile drives through logic alone is hold-checked at BC with the typical tile
+delay. Such outputs are not registered. A flop on the read data of
 ``jl2_data_ctrl`` would add a cycle to the load hit, which is at its
 5-cycle limit. Instead every such output is hold-checked with 120 ps of
 extra margin, which covers the tile's corner spread (section 3). The SDC

@@ -44,7 +44,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # ============================================================================
 # Corners
 # ============================================================================
-# The macro Liberty files hold one corner only, so both corners read them.
+# The macro Liberty files hold the typical corner only, so both corners read
+# them. jl2_top.sdc scales their late delays for the slow corner.
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

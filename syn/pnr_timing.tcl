@@ -54,7 +54,7 @@ foreach corner $::env(CORNERS) {
 }
 
 # Ports reached from a register-file tile through logic alone. The tile
-# Liberty has one corner, so such an output has the same tile delay at BC.
+# Liberty is typical, so such an output has the same tile delay at BC.
 puts $out "== tile_outputs"
 set tiles [get_cells -quiet -filter "ref_name =~ fakeregfile_*" *]
 set tile_outputs {}

@@ -68,6 +68,22 @@ $(addprefix synth-paths-,$(SYN_BUILDS)): synth-paths-%: syn-tools
 	@echo "synth-paths $*"
 	@python3 syn/path_groups.py $(call syn_reports,$*)/jl2_synth_paths.rpt
 
+# The worst paths from and into the register-file tiles of each synthesized
+# build, first with the tile derate of the SDC and then with the typical
+# view alone. Run make synth first.
+.PHONY: tile-paths $(addprefix tile-paths-,$(SYN_BUILDS))
+tile-paths: $(addprefix tile-paths-,$(SYN_BUILDS))
+
+$(addprefix tile-paths-,$(SYN_BUILDS)): tile-paths-%: syn-tools
+	@test -f $(SYN_DIR)/$*/results/asap7/jl2_$*/base/1_synth.odb \
+	  || { echo "tile-paths $*: no netlist, run make synth"; exit 1; }
+	@rm -f $(call syn_reports,$*)/jl2_tile_paths.rpt
+	@$(call flow_make,$*) RUN_SCRIPT=$(abspath syn/tile_paths.tcl) RUN_LOG_NAME_STEM=jl2_tile_paths run \
+	  > $(SYN_DIR)/$*/tile_paths.log 2>&1 \
+	  || { tail -30 $(SYN_DIR)/$*/tile_paths.log; echo "tile-paths $*: timing failed, see $(SYN_DIR)/$*/tile_paths.log"; exit 1; }
+	@echo "tile-paths $*"
+	@cat $(call syn_reports,$*)/jl2_tile_paths.rpt
+
 # ============================================================================
 # Layout
 # ============================================================================

@@ -30,9 +30,8 @@ proc tile_section {out title} {
     foreach path_end [find_timing_paths -path_delay $min_max -scene $scene $option $pins \
                         -sort_by_slack -group_path_count $path_count -endpoint_path_count 1] {
       set path  [$path_end path]
-      set path_pins [$path pins]
-      set start [get_full_name [lindex $path_pins 0]]
-      set end   [get_full_name [lindex $path_pins end]]
+      set start [get_full_name [[$path start_path] pin]]
+      set end   [get_full_name [$path pin]]
       puts $out [format "%s %s %s %.1f %.1f %.1f %s %s" $kind $min_max $scene \
         [sta::time_sta_ui [$path_end slack]] \
         [sta::time_sta_ui [$path_end data_arrival_time]] \
