@@ -124,6 +124,11 @@ Fill buffer tile of ``jl2_mshr`` to a     +198.0 ps    +198.0 ps    218 ps
 data tile of ``jl2_data_ctrl``, hold BC
 ========================================= ============ ============ ==========
 
+In the default build the worst tile read meets setup at WC with +1,088.5 ps
+(+1,197.5 ps typical), the worst tile write with +1,031.6 ps (+1,056.6 ps),
+and the worst hold from a tile at BC has +211.7 ps either way. No tile path
+of either build fails.
+
 The analysis corners are listed below.
 
 ====== ================================ =============================
@@ -204,6 +209,14 @@ the default build by 1740.2 ps (TNS -10,750,445 ps). All 3000 worst
 endpoints of that build started at ``p3_addr_reg[7]`` to ``[10]`` in
 ``jl2_req_pipe``, a flop output with 258 loads and 2160 ps of delay before
 any buffer. The layout build of that RTL met the clock with +572.9 ps.
+
+``make synth`` with the tile derate of section 3, on the RTL of commit
+1ce8413, mapped the layout build to 123,002 cells (15,198 flops,
+32,264.5 um2, 105 macros) with a worst setup slack of +550.4 ps at WC, and
+the default build to 156,515 cells (15,357 flops, 107,284.9 um2, 367
+macros) with +567.9 ps, both without negative slack. In both the worst path
+is still the APB read from ``s_apb_paddr`` to ``s_apb_prdata`` (depth 12),
+which passes no tile, so the derate leaves the worst slack unchanged.
 
 The layout figures are in section 7.
 

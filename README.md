@@ -80,7 +80,8 @@ brought up to date at each release.
 | `make miter` | Reset-convergence proofs of mutant rows on `jl2_top` of the formal build (`dv/formal/miter/rows.list`) | outside CI |
 | `make formal-book` | k-induction and PDR proof of the MSHR book invariant of `jl2_req_book` | outside CI |
 | `make coverage` | Line, branch and functional coverage over the `make test` lists | outside CI |
-| `make synth` | OpenROAD flow synthesis and OpenSTA timing at the slow corner, default and layout builds (`make synth-paths` groups the worst paths by unit, `make synth-unit-<unit>` synthesizes one unit of the layout build alone) | outside CI |
+| `make synth` | OpenROAD flow synthesis and OpenSTA timing at the slow corner, default and layout builds (`make synth-paths` groups the worst paths by unit, `make tile-paths` lists the register-file tile paths with and without their slow-corner derate, `make synth-unit-<unit>` synthesizes one unit of the layout build alone) | outside CI |
+| `make synth-budgets` | Synthesizes the layout build with its units kept, times the nets between units and writes the unit port budgets `syn/jl2_unit_budgets.sdc` | outside CI |
 | `make pnr` | Placement and routing of the 32 KiB, 4-way build unit by unit: each of the ten units instanced by `jl2_top` laid out as a design of its own (see below); `make pnr-report` prints the figures of every unit | outside CI |
 | `make gls` | Reset and read tests of the synthesized layout netlist from unknown state in Icarus | outside CI |
 
@@ -93,9 +94,15 @@ therefore placed and routed as a design of its own in the stock flow, at the
 parameters that `jl2_top` passes it, with its register-file macros, every
 routing layer of the platform and its own core size (`syn/jl2_<unit>/config.mk`,
 which includes `syn/config.mk`). Every unit reads the one SDC
-(`syn/jl2_top.sdc`), whose port budgets give each side of a unit boundary
-its share of the cycle. Paths between units are timed whole by `make synth`
-of the full top. `doc/implementation.rst` section 7 describes the flow and
+(`syn/jl2_top.sdc`). At every port between two units it takes the maximum
+delay from `syn/jl2_unit_budgets.sdc`, which `make synth-budgets` generates
+from the slow-corner timing of the layout build with its units kept: the
+output delay of the driving unit and the input delay of every unit it
+drives add up to one cycle, so the two unit runs of a boundary together
+check the whole path across it. Ports of `jl2_top` keep fixed budgets of
+833 ps. The register-file tiles have typical Liberty views only, and the
+SDC scales their late delays and setup checks by 1.5 for the slow corner.
+Paths between units are also timed whole by `make synth` of the full top. `doc/implementation.rst` section 7 describes the flow and
 lists the paths that run from a unit input to a unit output without a flop.
 
 ## Measured results
