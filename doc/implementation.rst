@@ -423,33 +423,35 @@ which ``syn/jl2_top.sdc`` reads for the unit named by ``current_design``.
 The file must be generated again when a unit boundary or its timing
 changes.
 
-The budgets of the layout build on the RTL of commit 1ce8413 give 7,897
+The budgets of the layout build on the RTL of commit c210f40 give 7,897
 driving bits and 9,482 receiving bits their own delays. The worst boundaries
-are listed below, one row per bus.
+are listed below, one row per bus, with the grant of the invalidation queue
+as the last row.
 
 ============== ======================== ============== ========================= ========== ========== =========== ==========
 Driving unit   Output                   Receiving unit Input                     Arrival    Slack      Output      Input
                                                                                                        delay       delay
 ============== ======================== ============== ========================= ========== ========== =========== ==========
-jl2_mshr       ``inst_idx``             jl2_req_pipe   ``mshr_inst_idx``         94.1 ps    +744.6 ps  2,497.8 ps  280.2 ps
-jl2_mshr       ``inst_prim_op``         jl2_req_pipe   ``mshr_inst_prim_op``     496.7 ps   +744.6 ps  2,095.1 ps  682.9 ps
-jl2_mshr       ``inst_prim_valid``      jl2_req_pipe   ``mshr_inst_prim_valid``  554.0 ps   +752.6 ps  2,018.1 ps  759.9 ps
-jl2_mshr       ``inst_prim_size64``     jl2_req_pipe   ``mshr_inst_prim_size64`` 537.6 ps   +757.7 ps  2,038.8 ps  739.2 ps
-jl2_core_if    ``creq_next_valid``      jl2_req_pipe   ``core_creq_next_valid``  1,342.0 ps +870.4 ps  823.7 ps    1,954.3 ps
-jl2_mshr       ``inst_valid``           jl2_req_pipe   ``mshr_inst_valid``       425.3 ps   +872.0 ps  2,134.7 ps  643.3 ps
-jl2_core_if    ``creq_valid``           jl2_req_pipe   ``core_creq_valid``       1,179.8 ps +901.8 ps  1,031.1 ps  1,746.9 ps
-jl2_core_if    ``creq_next_op``         jl2_req_pipe   ``core_creq_next_op``     949.1 ps   +940.9 ps  1,344.6 ps  1,433.4 ps
-jl2_req_pipe   ``iq_apply_grant``       jl2_inv_queue  ``iq_apply_grant``        1,653.6 ps +949.2 ps  412.5 ps    2,365.5 ps
-jl2_fabric_if  ``mshr_ack_sent``        jl2_mshr       ``ack_sent``              1,191.6 ps +951.1 ps  966.0 ps    1,812.0 ps
-jl2_mshr       ``ack_valid``            jl2_fabric_if  ``mshr_ack_valid``        981.1 ps   +951.1 ps  1,286.1 ps  1,491.9 ps
-jl2_mshr       ``retire_idx``           jl2_req_pipe   ``mshr_retire_idx``       103.2 ps   +951.1 ps  2,437.4 ps  340.6 ps
-jl2_req_pipe   ``mshr_tgt_park_valid``  jl2_mshr       ``tgt_park_valid``        381.9 ps   +951.1 ps  2,158.3 ps  619.7 ps
+jl2_mshr       ``ack_queued``           jl2_fabric_if  ``mshr_ack_queued``       1,056.7 ps +834.3 ps  1,267.7 ps  1,510.3 ps
+jl2_fabric_if  ``mshr_ack_sent``        jl2_mshr       ``ack_sent``              1,292.7 ps +834.3 ps  930.4 ps    1,847.6 ps
+jl2_mshr       ``retire_idx``           jl2_req_pipe   ``mshr_retire_idx``       100.6 ps   +834.3 ps  2,468.8 ps  309.2 ps
+jl2_req_pipe   ``mshr_tgt_park_valid``  jl2_mshr       ``tgt_park_valid``        470.6 ps   +834.3 ps  2,098.8 ps  679.2 ps
+jl2_mshr       ``ack_valid``            jl2_fabric_if  ``mshr_ack_valid``        1,039.4 ps +862.8 ps  1,270.3 ps  1,507.7 ps
+jl2_core_if    ``creq_next_valid``      jl2_req_pipe   ``core_creq_next_valid``  1,331.7 ps +877.5 ps  831.4 ps    1,946.6 ps
+jl2_mshr       ``inst_idx``             jl2_req_pipe   ``mshr_inst_idx``         94.1 ps    +896.5 ps  2,459.8 ps  318.2 ps
+jl2_mshr       ``inst_prim_op``         jl2_req_pipe   ``mshr_inst_prim_op``     442.1 ps   +896.5 ps  2,111.8 ps  666.2 ps
+jl2_mshr       ``inst_prim_valid``      jl2_req_pipe   ``mshr_inst_prim_valid``  492.6 ps   +912.4 ps  2,044.5 ps  733.5 ps
+jl2_mshr       ``inst_prim_size64``     jl2_req_pipe   ``mshr_inst_prim_size64`` 479.9 ps   +912.6 ps  2,063.3 ps  714.7 ps
+jl2_core_if    ``creq_valid``           jl2_req_pipe   ``core_creq_valid``       1,305.6 ps +933.9 ps  811.2 ps    1,966.8 ps
+jl2_mshr       ``inst_valid``           jl2_req_pipe   ``mshr_inst_valid``       454.1 ps   +940.1 ps  2,088.9 ps  689.1 ps
+jl2_req_pipe   ``mshr_inst_done_valid`` jl2_mshr       ``inst_done_valid``       332.9 ps   +941.4 ps  2,209.8 ps  568.2 ps
+jl2_req_pipe   ``iq_apply_grant``       jl2_inv_queue  ``iq_apply_grant``        1,616.7 ps +986.7 ps  421.3 ps    2,356.7 ps
 ============== ======================== ============== ========================= ========== ========== =========== ==========
 
-The grant of the invalidation queue (``iq_apply_grant``), which
-``jl2_req_pipe`` decides in the cycle that its inputs from ``jl2_mshr``,
-``jl2_core_if`` and ``jl2_data_ctrl`` arrive, is among them. It leaves
-``jl2_req_pipe`` 2,365.5 ps and ``jl2_inv_queue`` 412.5 ps for the few gates
+``jl2_req_pipe`` decides the grant of the invalidation queue
+(``iq_apply_grant``) in the cycle that its inputs from ``jl2_mshr``,
+``jl2_core_if`` and ``jl2_data_ctrl`` arrive. Its budgets leave
+``jl2_req_pipe`` 2,356.7 ps and ``jl2_inv_queue`` 421.3 ps for the few gates
 into its flops.
 
 Paths from a unit input to a unit output without a flop are found on the
