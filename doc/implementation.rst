@@ -637,48 +637,56 @@ is earlier than any tile output, so their hold checks are conservative. In
 get the same margin.
 
 The margin is met in ``jl2_tag_array`` after routing, with a BC hold slack
-of +8.1 ps, where the earlier layout missed by 1.8 ps. ``jl2_data_ctrl`` and
-``jl2_mshr`` met it after global route in the first attempt and have no
-routed figure.
+of +7.0 ps. ``jl2_data_ctrl`` and ``jl2_mshr`` have no routed figure.
 
 7.5 Results
 -----------
 
-The units were run by ``make pnr-unit-<unit>`` on this release's RTL,
-three or four at a time with two threads each, on a machine shared with
-other work, and read by ``make pnr-report``. ``jl2_req_pipe`` and
-``jl2_core_if`` were first started on the RTL before the registered core
-grant, then stopped and started again on this release's RTL. Four units
-were routed, and each meets setup and hold at both corners with no router
-DRC violation. The other six were stopped unfinished, and for them the
-table gives the flow's setup slack after the last step that ended. The
-state of every unit is listed below.
+The units were laid out again by ``make pnr-unit-<unit>`` with the generated
+budgets and the tile derate of section 3, two at a time with two threads
+each (``FLOW_CORES=2``), on a machine shared with other work, and each was
+read by ``syn/report.py pnr`` as it ended. ``jl2_inv_queue``,
+``jl2_tag_array`` and ``jl2_snoop`` were run on the RTL of commit 1ce8413
+with the budgets generated on it. The others were run on the RTL of commit
+c210f40, which changes ``jl2_fabric_if``, ``jl2_fabric_in``, ``jl2_core_if``,
+``jl2_regs`` and ``jl2_req_decide``, with the budgets generated again on it.
+At some ports of the first three units the two budget files differ by up to
+99 ps, so those three must be run again on the present file. The state of
+every unit is listed below.
 
-============== ============================================ ======================== ====================== ==================== ======
-Unit           State                                        Setup WC / BC            Hold WC / BC           Core area            Cells
-============== ============================================ ======================== ====================== ==================== ======
+============== ============================== ======================== ====================== ==================== ======
+Unit           State                          Setup WC / BC            Hold WC / BC           Core area            Cells
+============== ============================== ======================== ====================== ==================== ======
 jl2_data_ctrl  not started
-jl2_mshr       reached global route, detailed route stopped +43.7 ps after global
-               unfinished                                   route
-jl2_snoop      not started
-jl2_victim_buf reached global route, detailed route stopped +815.7 ps after global
-               unfinished                                   route
-jl2_fabric_if  routed, 0 DRC                                +389.4 ps / +782.8 ps    +29.2 ps / +32.9 ps    2,314.9 um2, 48.5%   9,091
-jl2_inv_queue  routed, 0 DRC                                +161.4 ps / +294.5 ps    +68.6 ps / +47.2 ps    1,056.8 um2, 44.9%   3,896
-jl2_regs       routed, 0 DRC                                +558.3 ps / +870.3 ps    +85.3 ps / +45.7 ps    207.1 um2, 49.6%     961
-jl2_tag_array  routed, 0 DRC                                +1,592.5 ps / +1,674.5   +51.6 ps / +8.1 ps     8,507.8 um2, 21.7%   3,491
-                                                            ps
-jl2_req_pipe   reached clock tree, global route stopped     +130.8 ps after clock
-               unfinished                                   tree
-jl2_core_if    not started
-============== ============================================ ======================== ====================== ==================== ======
+jl2_mshr       detailed route unfinished
+jl2_snoop      routed, 0 DRC, setup missed    -0.8 ps / +276.9 ps      +40.3 ps / +6.3 ps     15,439.1 um2, 28.0%  18,818
+               at WC
+jl2_victim_buf not started
+jl2_fabric_if  routed, 0 DRC                  +81.7 ps / +210.3 ps     +28.2 ps / +31.2 ps    2,299.4 um2, 48.7%   9,086
+jl2_inv_queue  routed, 0 DRC                  +175.4 ps / +307.6 ps    +70.6 ps / +46.4 ps    1,056.8 um2, 44.9%   3,895
+jl2_regs       routed, 0 DRC                  +540.9 ps / +863.5 ps    +89.9 ps / +49.1 ps    208.6 um2, 48.6%     950
+jl2_tag_array  routed, 0 DRC                  +273.8 ps / +293.6 ps    +51.1 ps / +7.0 ps     8,507.8 um2, 21.7%   3,506
+jl2_req_pipe   not started
+jl2_core_if    detailed route unfinished
+============== ============================== ======================== ====================== ==================== ======
 
-The routed units have 0, 0, 0 and 6 macros and a WC power of 2.150 mW
-(``jl2_fabric_if``), 0.465 mW (``jl2_inv_queue``), 0.072 mW (``jl2_regs``)
-and 12.500 mW (``jl2_tag_array``). In the first attempt on the same RTL,
-``jl2_data_ctrl`` reached detailed route with +666.3 ps of setup and
-+10.3 ps of hold slack after global route, at 50,136.1 um2 and 26.5%
-utilization, and was stopped at 14.4 GB.
+The routed units have 24, 0, 0, 0 and 6 macros and a WC power of 52.2 mW
+(``jl2_snoop``), 2.16 mW (``jl2_fabric_if``), 0.458 mW (``jl2_inv_queue``),
+0.062 mW (``jl2_regs``) and 12.5 mW (``jl2_tag_array``).
+
+``jl2_snoop`` misses setup at WC by 0.8 ps on the path from
+``vb_valid_vec[2]`` to ``vb_snp_idx[0]``, which passes the unit without a
+flop from ``jl2_victim_buf`` back to ``jl2_victim_buf``. Its budgets leave
+it 525 ps between the two ports, where synthesis needed 377.6 ps. The whole
+path has +1,374 ps of slack at WC in the layout build with its units kept
+(``make synth-budgets``), so the miss comes from
+the split of section 7.3, which gives the middle unit of such a chain only
+the difference of the shares of its two ports. The worst paths of
+``jl2_fabric_if`` (``mshr_req_queued`` to ``mshr_req_sent``, through the
+unit) and of ``jl2_tag_array`` (a tile read to ``core_rd_row``) also end at
+a unit output. In ``jl2_tag_array`` the tile read is timed at the
+derated 327 ps at both corners, which is why its BC setup slack is close to
+its WC one.
 
 7.6 Run time and memory
 -----------------------
@@ -693,12 +701,14 @@ over an hour. The runs got about 0.6 to 0.7 of a core per thread on the
 shared machine. Detailed route held 7.4 GB in ``jl2_mshr`` and passed
 14.4 GB in ``jl2_data_ctrl`` within its first pass, when the memory of all
 layout runs together, sampled every minute, reached 21.2 GB.
-That run was stopped to keep the machine within its memory. In the second
-attempt, the first detailed route of ``jl2_mshr`` was killed at 5.7 GB when
-the machine ran out of memory, and was run again from its global route
-result. The units now
-run two at a time, and ``jl2_data_ctrl`` is run again from its global route
-last, alone.
+That run was stopped to keep the machine within its memory.
+
+In the runs of section 7.5 the flow took 3.1 min for ``jl2_regs``, 10.7 min
+for ``jl2_inv_queue``, 20.2 min for ``jl2_fabric_if``, 22.9 min for
+``jl2_tag_array`` and 44.7 min for ``jl2_snoop``, with peaks of 1.2 GB,
+2.0 GB, 3.1 GB, 3.2 GB and 7.9 GB (``jl2_snoop`` in detailed route). Two units run
+at a time, chosen so that two large detailed routes do not meet, and
+``jl2_data_ctrl`` runs last, alone.
 
 8 MSHR file area
 ================

@@ -159,26 +159,28 @@ against 2,778 ps, before placement.
 The worst path of both builds is the combinational APB read from
 `s_apb_paddr` to `s_apb_prdata`.
 
-`make pnr` was run unit by unit on this release's RTL (`make pnr-unit-<unit>`,
-three or four units at a time with two threads each, on a machine shared
-with other work), and `make pnr-report` read the results. Four of the ten
-units were routed, and each of them meets setup and hold at WC and BC with
-no router DRC violation. The others were stopped unfinished, so
-`make pnr-report` fails. For those the table gives the flow's own setup
-slack after the last step that ended.
+`make pnr` was run again unit by unit (`make pnr-unit-<unit>`, two units at
+a time with two threads each, on a machine shared with other work) with the
+generated unit port budgets and the tile derate, and each unit was read by
+`syn/report.py pnr` as it ended. `jl2_inv_queue`, `jl2_tag_array` and
+`jl2_snoop` ran on the RTL of 1ce8413 with the budgets generated on it, the
+others on the RTL of c210f40 with the budgets generated again. Five units
+are routed with no router DRC violation, and four of them meet setup and
+hold at WC and BC. `jl2_snoop` misses setup at WC by 0.8 ps. The others
+had not finished, so `make pnr-report` fails.
 
 | Unit | State | Setup slack WC / BC | Hold slack WC / BC | Core area, utilization | Cells | Macros | Power WC |
 |---|---|---|---|---|---|---|---|
-| `jl2_data_ctrl` | not started |  | | | | | |
-| `jl2_mshr` | reached global route, detailed route stopped unfinished | +43.7 ps after global route | | | | | |
-| `jl2_snoop` | not started |  | | | | | |
-| `jl2_victim_buf` | reached global route, detailed route stopped unfinished | +815.7 ps after global route | | | | | |
-| `jl2_fabric_if` | routed, 0 DRC | +389.4 ps / +782.8 ps | +29.2 ps / +32.9 ps | 2,314.9 um2, 48.5% | 9,091 | 0 | 2.150 mW |
-| `jl2_inv_queue` | routed, 0 DRC | +161.4 ps / +294.5 ps | +68.6 ps / +47.2 ps | 1,056.8 um2, 44.9% | 3,896 | 0 | 0.465 mW |
-| `jl2_regs` | routed, 0 DRC | +558.3 ps / +870.3 ps | +85.3 ps / +45.7 ps | 207.1 um2, 49.6% | 961 | 0 | 0.072 mW |
-| `jl2_tag_array` | routed, 0 DRC | +1,592.5 ps / +1,674.5 ps | +51.6 ps / +8.1 ps | 8,507.8 um2, 21.7% | 3,491 | 6 | 12.500 mW |
-| `jl2_req_pipe` | reached clock tree, global route stopped unfinished | +130.8 ps after clock tree | | | | | |
-| `jl2_core_if` | not started |  | | | | | |
+| `jl2_data_ctrl` | not started | | | | | | |
+| `jl2_mshr` | detailed route unfinished | | | | | | |
+| `jl2_snoop` | routed, 0 DRC, setup missed at WC | -0.8 ps / +276.9 ps | +40.3 ps / +6.3 ps | 15,439.1 um2, 28.0% | 18,818 | 24 | 52.2 mW |
+| `jl2_victim_buf` | not started | | | | | | |
+| `jl2_fabric_if` | routed, 0 DRC | +81.7 ps / +210.3 ps | +28.2 ps / +31.2 ps | 2,299.4 um2, 48.7% | 9,086 | 0 | 2.16 mW |
+| `jl2_inv_queue` | routed, 0 DRC | +175.4 ps / +307.6 ps | +70.6 ps / +46.4 ps | 1,056.8 um2, 44.9% | 3,895 | 0 | 0.458 mW |
+| `jl2_regs` | routed, 0 DRC | +540.9 ps / +863.5 ps | +89.9 ps / +49.1 ps | 208.6 um2, 48.6% | 950 | 0 | 0.062 mW |
+| `jl2_tag_array` | routed, 0 DRC | +273.8 ps / +293.6 ps | +51.1 ps / +7.0 ps | 8,507.8 um2, 21.7% | 3,506 | 6 | 12.5 mW |
+| `jl2_req_pipe` | not started | | | | | | |
+| `jl2_core_if` | detailed route unfinished | | | | | | |
 
 Other runs, each with its target:
 
@@ -199,25 +201,18 @@ Other runs, each with its target:
 
 ## Known issues
 
-- `make pnr` misses after its second attempt unit by unit.
-  `jl2_fabric_if`, `jl2_inv_queue`, `jl2_regs` and `jl2_tag_array` are
-  routed and meet timing at both corners with no DRC violation.
-  `jl2_data_ctrl`, `jl2_mshr`, `jl2_snoop`, `jl2_victim_buf`,
-  `jl2_req_pipe` and `jl2_core_if` did not finish within the time available, so their routed timing, DRC and power are not
-  measured (their last figures are in the table above). The first pass of
-  detailed route takes over an hour per large unit on two threads of a
-  shared machine, `jl2_data_ctrl` needs over 14 GB in detailed route, and a
-  first detailed route of `jl2_mshr` was killed when the machine ran out of
-  memory. Review row T5 holds for `jl2_tag_array`, whose tile outputs leave
-  it without a flop: its BC hold slack is +8.1 ps with the 120 ps margin
-  applied, so the earlier 1.8 ps miss is gone. `jl2_data_ctrl` and
-  `jl2_mshr` have no routed hold figure. The best figures of
-  `jl2_data_ctrl`, from the first attempt on the same RTL, are +666.3 ps
-  setup and +10.3 ps hold after global route at 50,136.1 um2 and 26.5%
-  utilization. `jl2_req_pipe` and `jl2_core_if` were first started on the
-  RTL before the registered core grant, then stopped and started again on
-  this release's RTL, where no path from an input of `jl2_req_pipe` to
-  its outputs misses (worst +411.8 ps, `iq_apply_grant`).
+- `make pnr` misses. `jl2_snoop` misses setup at WC by 0.8 ps on the path
+  from `vb_valid_vec[2]` to `vb_snp_idx[0]`, which runs from
+  `jl2_victim_buf` through `jl2_snoop` back to `jl2_victim_buf` without a
+  flop. The whole path has +1,374 ps at WC in the layout build with its units
+  kept, but the budget
+  split gives the middle unit of such a chain only the difference of the
+  shares of its two ports (525 ps here). `jl2_data_ctrl`, `jl2_mshr`,
+  `jl2_victim_buf`, `jl2_req_pipe` and `jl2_core_if` have no routed figure
+  yet. `jl2_inv_queue`, `jl2_tag_array` and `jl2_snoop` were laid out with
+  the budgets of 1ce8413, which differ from the present ones by up to 99 ps
+  at some ports, and must be run again. `jl2_data_ctrl` needed over 14 GB in
+  detailed route before and is run alone.
 - SymbiYosys proves one of the four properties on this release's RTL (no
   message for a queued line, k-induction at depth 6). Single ownership,
   dirty data once and the MSHR retire bound are only bounded, with no
