@@ -46,19 +46,21 @@ flops and builds larger ones from the ASAP7 register-file macros ``fakeregfile_1
 ``fakeregfile_64x64`` and ``fakeregfile_32x46``. Synthesis treats the macros
 as black boxes. Their LEF and Liberty views come from the platform through
 ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``, and their GDS is allowed to be
-empty (``GDS_ALLOW_EMPTY``). The Liberty views have a single corner, so both
-analysis corners read them. The models in ``rtl/ram/sim`` are used only in
-simulation.
+empty (``GDS_ALLOW_EMPTY``). The Liberty views are characterised at the
+typical corner only (``tt_1.0_25.0``, 0.7 V, 25 C), so both analysis corners
+read them and the SDC corrects their slow-corner timing (section 3). The
+models in ``rtl/ram/sim`` are used only in simulation.
 
 3 Constraints
 =============
 
-One clock, ``clk``, has a period of 2778 ps (360 MHz). Every neighbour is
-assumed to launch and capture on flops at the port and to use 30% of the
-cycle for its own logic and wire, which leaves a unit 70% of the cycle from
-an input to a flop and from a flop to an output. The same SDC serves
-``jl2_top`` and every unit laid out by ``make pnr``. It names a unit only for
-the one port pair that has a budget of its own (section 7.3).
+One clock, ``clk``, has a period of 2778 ps (360 MHz). At a port of
+``jl2_top`` every neighbour is assumed to launch and capture on flops and to
+use 30% of the cycle for its own logic and wire, which leaves the design 70%
+of the cycle from an input to a flop and from a flop to an output. The same
+SDC serves ``jl2_top`` and every unit laid out by ``make pnr``. A port
+between two units takes its maximum delay from the generated budget file
+``syn/jl2_unit_budgets.sdc`` instead, as section 7.3 describes.
 
 Input and output delays are given from the clock pin of one register of the
 design (``-reference_pin``). Before clock-tree synthesis that pin has an ideal
@@ -75,11 +77,13 @@ minimum and maximum delay.
 ====================== ========== ==============================================
 Constraint             Value      Ports
 ====================== ========== ==============================================
-Input delay, maximum   833 ps     All inputs but ``clk`` and the one below
-Input delay, maximum   2,378 ps   ``iq_apply_grant`` of ``jl2_inv_queue``
+Input delay, maximum   833 ps     Inputs of ``jl2_top`` but ``clk``, and unit
+                                  inputs driven from them
+Input delay, maximum   generated  Unit inputs driven by another unit
 Input delay, minimum   40 ps      All inputs but ``clk``
-Output delay, maximum  833 ps     All outputs but the one below
-Output delay, maximum  400 ps     ``iq_apply_grant`` of ``jl2_req_pipe``
+Output delay, maximum  833 ps     Outputs of ``jl2_top``, and unit outputs that
+                                  drive them
+Output delay, maximum  generated  Unit outputs that drive another unit
 Output delay, minimum  -20 ps     Outputs not reached from a register-file tile
 Output delay, minimum  -140 ps    Outputs reached from a register-file tile
                                   through logic alone
@@ -87,15 +91,43 @@ Driving cell           BUFx2      All inputs but ``clk``
 Load                   4.0 fF     All outputs
 ====================== ========== ==============================================
 
-The register-file Liberty views have one corner, so an output driven from a
-tile without a flop is hold-checked at BC with the 218 ps clock-to-data delay
-of that view. The platform's cells are about twice as fast at BC as at WC
-(``DFFHQNx1`` clock to ``QN`` 78 ps at WC and 39 ps at BC), so the tile can be
-113 ps faster at BC than its view. Such an output therefore has 120 ps of
-extra hold margin, given as a lower minimum output delay. The SDC finds
-these outputs itself by tracing the fan-out of every tile output pin to the
-ports, so the same file serves every unit and the top (review row T5, section
-7.4).
+The register-file views give a tile the typical timing at both corners: a
+clock to data delay of 218 ps and a setup time of 50 ps. The platform's
+``DFFHQNx1`` clock to ``QN`` is 1.41 to 1.58 times as long in the SS library
+as in the TT one (1.48 at 20 ps input slew and 2.9 fF), and about 0.72 times
+as long in the FF one. The SDC therefore scales the late cell delays and
+setup checks of every tile by 1.5 (``set_timing_derate -late`` on the tile
+Liberty cells), so a tile read is timed at 327 ps and a tile setup at 75 ps.
+Early delays keep the typical view, so hold at BC is not eased. The late
+factor also applies to setup at BC, where it is only pessimistic.
+
+For hold, an output driven from a tile without a flop is checked at BC with
+the typical 218 ps, while at the FF corner the tile can be about 61 ps
+faster. Such an output therefore has 120 ps of extra hold margin, given as a
+lower minimum output delay. The SDC finds these outputs itself by tracing
+the fan-out of every tile output pin to the ports, so the same file serves
+every unit and the top (review row T5, section 7.4).
+
+``make tile-paths`` (``syn/tile_paths.tcl``) reports the worst tile paths of
+each synthesized build with the derate and again without it, and prints the
+worst of each kind in full to its log. The tile paths of the layout build
+are listed below.
+
+========================================= ============ ============ ==========
+Path, check and corner                    Derated      Typical      Tile arc
+========================================= ============ ============ ==========
+Tile read of ``jl2_data_ctrl`` to a P4    +1,060.7 ps  +1,169.7 ps  327 / 218
+beat flop of ``jl2_req_pipe``, setup WC                             ps
+Victim line register to a tile read       +1,150.4 ps  +1,175.4 ps  75 / 50 ps
+address of ``jl2_victim_buf``, setup WC                             setup
+Fill buffer tile of ``jl2_mshr`` to a     +198.0 ps    +198.0 ps    218 ps
+data tile of ``jl2_data_ctrl``, hold BC
+========================================= ============ ============ ==========
+
+In the default build the worst tile read meets setup at WC with +1,088.5 ps
+(+1,197.5 ps typical), the worst tile write with +1,031.6 ps (+1,056.6 ps),
+and the worst hold from a tile at BC has +211.7 ps either way. No tile path
+of either build fails.
 
 The analysis corners are listed below.
 
@@ -177,6 +209,14 @@ the default build by 1740.2 ps (TNS -10,750,445 ps). All 3000 worst
 endpoints of that build started at ``p3_addr_reg[7]`` to ``[10]`` in
 ``jl2_req_pipe``, a flop output with 258 loads and 2160 ps of delay before
 any buffer. The layout build of that RTL met the clock with +572.9 ps.
+
+``make synth`` with the tile derate of section 3, on the RTL of commit
+1ce8413, mapped the layout build to 123,002 cells (15,198 flops,
+32,264.5 um2, 105 macros) with a worst setup slack of +550.4 ps at WC, and
+the default build to 156,515 cells (15,357 flops, 107,284.9 um2, 367
+macros) with +567.9 ps, both without negative slack. In both the worst path
+is still the APB read from ``s_apb_paddr`` to ``s_apb_prdata`` (depth 12),
+which passes no tile, so the derate leaves the worst slack unchanged.
 
 The layout figures are in section 7.
 
@@ -358,110 +398,154 @@ when the units got M6 and M7.
 7.3 Paths between units
 -----------------------
 
-Paths between units are timed in two ways. ``make synth`` times the whole
-``jl2_top`` of the layout and default builds at WC, flattened, so every path
-that crosses units is timed whole against 2,778 ps before placement
-(section 5). In ``make pnr`` each unit is timed against the port budgets of
-section 3. They leave 1,945 ps from an input to a flop and from a flop to an
-output, which is correct where the other side of the port starts or ends at
-a flop.
+``make synth`` times the whole ``jl2_top`` of the layout and default builds
+at WC, flattened, so every path that crosses units is timed whole against
+2,778 ps before placement (section 5). In ``make pnr`` each unit is timed on
+its own, and at every port to another unit it gets a share of the cycle
+taken from the timing of the flat top. The output delay of the driving unit
+and the input delay of every unit that it drives add up to the period, so
+the two unit runs on either side of a boundary together check the whole
+cycle, also where a path passes a unit without a flop.
 
-A path from a unit input to a unit output without a flop breaks that rule,
-because it needs both budgets and is left 1,112 ps. Such paths are found on
-the synthesized netlist of every unit by ``syn/comb_paths.tcl`` (OpenSTA,
-fan-out of every input traced to the outputs) and written to
-``jl2_comb_paths.rpt`` beside the flow's reports. The paths of the layout
-build are listed below, one row per output bus, with every input bus that
-reaches it. The delay is the longest logic delay at WC from the input port,
-and the slack is that of the path against both budgets. They were measured
-by the synthesis step of ``make pnr-unit-<unit>``, on the RTL of commit
-5a065fd and, for ``jl2_req_pipe`` and ``jl2_core_if``, on that of commit
-ee65a8f, which cuts the paths that missed.
+``make synth-budgets`` synthesizes the layout build with its ten units kept
+as modules (``build/syn/budgets``) and times every net between two units at
+WC with the tile derate (``syn/unit_boundaries.tcl``). ``syn/unit_budgets.py``
+then takes the worst path through the driving pin of each net, with its
+arrival A and slack S, and places the port at A + S × w in the cycle of
+period T. The share w = A / (T − S) is the part of the path before the port,
+held between 0.25 and 0.75, so the driver of a port straight from a flop
+still has room for its wire to the pin. The driving unit gets T minus that
+point as its maximum output delay and every receiving unit the point as its
+maximum input delay. A bus takes the earliest point of its bits. A unit port
+that is also a port of ``jl2_top``, or that no timed path passes, keeps the
+budget of section 3. The result is written to ``syn/jl2_unit_budgets.sdc``,
+which ``syn/jl2_top.sdc`` reads for the unit named by ``current_design``.
+The file must be generated again when a unit boundary or its timing
+changes.
 
-============== ======================== ============================================ ========== =========
-Unit           Output                   Inputs                                       Delay      Slack
-============== ======================== ============================================ ========== =========
-jl2_mshr       ``ack_line``             ``alloc_idx``, ``tgt_park_idx``,             739.4 ps   +372.6 ps
+The budgets of the layout build on the RTL of commit c210f40 give 7,897
+driving bits and 9,482 receiving bits their own delays. The worst boundaries
+are listed below, one row per bus, with the grant of the invalidation queue
+as the last row.
+
+============== ======================== ============== ========================= ========== ========== =========== ==========
+Driving unit   Output                   Receiving unit Input                     Arrival    Slack      Output      Input
+                                                                                                       delay       delay
+============== ======================== ============== ========================= ========== ========== =========== ==========
+jl2_mshr       ``ack_queued``           jl2_fabric_if  ``mshr_ack_queued``       1,056.7 ps +834.3 ps  1,267.7 ps  1,510.3 ps
+jl2_fabric_if  ``mshr_ack_sent``        jl2_mshr       ``ack_sent``              1,292.7 ps +834.3 ps  930.4 ps    1,847.6 ps
+jl2_mshr       ``retire_idx``           jl2_req_pipe   ``mshr_retire_idx``       100.6 ps   +834.3 ps  2,468.8 ps  309.2 ps
+jl2_req_pipe   ``mshr_tgt_park_valid``  jl2_mshr       ``tgt_park_valid``        470.6 ps   +834.3 ps  2,098.8 ps  679.2 ps
+jl2_mshr       ``ack_valid``            jl2_fabric_if  ``mshr_ack_valid``        1,039.4 ps +862.8 ps  1,270.3 ps  1,507.7 ps
+jl2_core_if    ``creq_next_valid``      jl2_req_pipe   ``core_creq_next_valid``  1,331.7 ps +877.5 ps  831.4 ps    1,946.6 ps
+jl2_mshr       ``inst_idx``             jl2_req_pipe   ``mshr_inst_idx``         94.1 ps    +896.5 ps  2,459.8 ps  318.2 ps
+jl2_mshr       ``inst_prim_op``         jl2_req_pipe   ``mshr_inst_prim_op``     442.1 ps   +896.5 ps  2,111.8 ps  666.2 ps
+jl2_mshr       ``inst_prim_valid``      jl2_req_pipe   ``mshr_inst_prim_valid``  492.6 ps   +912.4 ps  2,044.5 ps  733.5 ps
+jl2_mshr       ``inst_prim_size64``     jl2_req_pipe   ``mshr_inst_prim_size64`` 479.9 ps   +912.6 ps  2,063.3 ps  714.7 ps
+jl2_core_if    ``creq_valid``           jl2_req_pipe   ``core_creq_valid``       1,305.6 ps +933.9 ps  811.2 ps    1,966.8 ps
+jl2_mshr       ``inst_valid``           jl2_req_pipe   ``mshr_inst_valid``       454.1 ps   +940.1 ps  2,088.9 ps  689.1 ps
+jl2_req_pipe   ``mshr_inst_done_valid`` jl2_mshr       ``inst_done_valid``       332.9 ps   +941.4 ps  2,209.8 ps  568.2 ps
+jl2_req_pipe   ``iq_apply_grant``       jl2_inv_queue  ``iq_apply_grant``        1,616.7 ps +986.7 ps  421.3 ps    2,356.7 ps
+============== ======================== ============== ========================= ========== ========== =========== ==========
+
+``jl2_req_pipe`` decides the grant of the invalidation queue
+(``iq_apply_grant``) in the cycle that its inputs from ``jl2_mshr``,
+``jl2_core_if`` and ``jl2_data_ctrl`` arrive. Its budgets leave
+``jl2_req_pipe`` 2,356.7 ps and ``jl2_inv_queue`` 421.3 ps for the few gates
+into its flops.
+
+Paths from a unit input to a unit output without a flop are found on the
+synthesized netlist of every unit by ``syn/comb_paths.tcl`` (OpenSTA, fan-out
+of every input traced to the outputs) and written to ``jl2_comb_paths.rpt``
+beside the flow's reports, with their slack against the budgets of both
+ports. The paths of the layout build are listed below, one row per output
+bus, with every input bus that reaches it. The delay is the longest logic
+delay at WC from the input port. They were measured by the synthesis step of
+``make pnr-unit-<unit>``, on the RTL of commit 5a065fd and, for
+``jl2_req_pipe`` and ``jl2_core_if``, on that of commit ee65a8f, which
+registers the core grant and the response slot reservation of
+``jl2_req_pipe`` (``core_creq_grant``, ``core_rsp_reserve``).
+
+============== ======================== ============================================ ==========
+Unit           Output                   Inputs                                       Delay
+============== ======================== ============================================ ==========
+jl2_mshr       ``ack_line``             ``alloc_idx``, ``tgt_park_idx``,             739.4 ps
                                         ``tgt_park_valid``, ``tgt_park_join``,
                                         ``alloc_valid``, ``tgt_done_idx``,
                                         ``tgt_done_valid``, ``inst_done_idx``,
                                         ``inst_done_valid``
-jl2_mshr       ``ack_queued``           ``alloc_idx``, ``tgt_park_idx``,             676.1 ps   +435.9 ps
+jl2_mshr       ``ack_queued``           ``alloc_idx``, ``tgt_park_idx``,             676.1 ps
                                         ``tgt_park_join``, ``alloc_valid``,
                                         ``tgt_park_valid``, ``tgt_done_valid``,
                                         ``tgt_done_idx``, ``inst_done_idx``,
                                         ``inst_done_valid``, ``iq_line_flat``,
                                         ``iq_valid_vec``
-jl2_mshr       ``ack_txn``              ``alloc_idx``, ``tgt_park_idx``,             679.5 ps   +432.5 ps
+jl2_mshr       ``ack_txn``              ``alloc_idx``, ``tgt_park_idx``,             679.5 ps
                                         ``tgt_park_valid``, ``tgt_park_join``,
                                         ``alloc_valid``, ``tgt_done_idx``,
                                         ``tgt_done_valid``, ``inst_done_idx``,
                                         ``inst_done_valid``
-jl2_mshr       ``ack_valid``            ``alloc_idx``, ``alloc_valid``,              570.5 ps   +541.5 ps
+jl2_mshr       ``ack_valid``            ``alloc_idx``, ``alloc_valid``,              570.5 ps
                                         ``tgt_park_valid``, ``tgt_park_idx``,
                                         ``tgt_park_join``, ``tgt_done_idx``,
                                         ``tgt_done_valid``, ``inst_done_idx``,
                                         ``inst_done_valid``
-jl2_mshr       ``lk_drain``             ``lk_line``                                  470.8 ps   +641.2 ps
-jl2_mshr       ``lk_hit``               ``lk_line``                                  519.1 ps   +592.9 ps
-jl2_mshr       ``lk_idx``               ``lk_line``                                  496.9 ps   +615.1 ps
-jl2_mshr       ``req_line``             ``alloc_valid``, ``alloc_line``              387.6 ps   +724.4 ps
-jl2_mshr       ``req_op``               ``alloc_valid``, ``alloc_kind``              373.1 ps   +738.9 ps
-jl2_mshr       ``req_queued``           ``alloc_valid``, ``iq_line_flat``,           386.1 ps   +725.9 ps
+jl2_mshr       ``lk_drain``             ``lk_line``                                  470.8 ps
+jl2_mshr       ``lk_hit``               ``lk_line``                                  519.1 ps
+jl2_mshr       ``lk_idx``               ``lk_line``                                  496.9 ps
+jl2_mshr       ``req_line``             ``alloc_valid``, ``alloc_line``              387.6 ps
+jl2_mshr       ``req_op``               ``alloc_valid``, ``alloc_kind``              373.1 ps
+jl2_mshr       ``req_queued``           ``alloc_valid``, ``iq_line_flat``,           386.1 ps
                                         ``iq_valid_vec``
-jl2_mshr       ``req_retain``           ``alloc_valid``, ``alloc_kind``              370.4 ps   +741.6 ps
-jl2_mshr       ``req_txn``              ``alloc_valid``, ``alloc_idx``               386.1 ps   +725.9 ps
-jl2_mshr       ``req_valid``            ``alloc_valid``                              380.0 ps   +732.0 ps
-jl2_mshr       ``rsv_ways``             ``rsv_set``                                  550.8 ps   +561.2 ps
-jl2_snoop      ``iq_push_valid``        ``tag_snp_rd_row``, ``iq_line_flat``,        404.0 ps   +708.0 ps
+jl2_mshr       ``req_retain``           ``alloc_valid``, ``alloc_kind``              370.4 ps
+jl2_mshr       ``req_txn``              ``alloc_valid``, ``alloc_idx``               386.1 ps
+jl2_mshr       ``req_valid``            ``alloc_valid``                              380.0 ps
+jl2_mshr       ``rsv_ways``             ``rsv_set``                                  550.8 ps
+jl2_snoop      ``iq_push_valid``        ``tag_snp_rd_row``, ``iq_line_flat``,        404.0 ps
                                         ``iq_valid_vec``, ``tag_wr_row``,
                                         ``tag_wr_set``, ``tag_wr_en``, ``iq_full``
-jl2_snoop      ``tag_snp_rd_en``        ``snp_in_valid``                             257.4 ps   +854.6 ps
-jl2_snoop      ``tag_snp_rd_set``       ``snp_in_valid``, ``snp_in_line``            276.1 ps   +835.9 ps
-jl2_snoop      ``vb_snp_idx``           ``vb_line_flat``, ``vb_valid_vec``,          409.0 ps   +703.0 ps
+jl2_snoop      ``tag_snp_rd_en``        ``snp_in_valid``                             257.4 ps
+jl2_snoop      ``tag_snp_rd_set``       ``snp_in_valid``, ``snp_in_line``            276.1 ps
+jl2_snoop      ``vb_snp_idx``           ``vb_line_flat``, ``vb_valid_vec``,          409.0 ps
                                         ``vb_state_flat``
-jl2_snoop      ``vb_snp_valid``         ``vb_line_flat``, ``vb_state_flat``,         455.1 ps   +656.9 ps
+jl2_snoop      ``vb_snp_valid``         ``vb_line_flat``, ``vb_state_flat``,         455.1 ps
                                         ``vb_valid_vec``, ``iq_line_flat``,
                                         ``tag_snp_rd_row``, ``iq_valid_vec``,
                                         ``vb_data_vld_vec``
-jl2_fabric_if  ``mshr_ack_blocked``     ``mshr_ack_queued``, ``mshr_ack_valid``      66.3 ps    +1,045.7
-                                                                                                ps
-jl2_fabric_if  ``mshr_ack_sent``        ``mshr_ack_valid``, ``mshr_ack_queued``,     113.0 ps   +999.0 ps
+jl2_fabric_if  ``mshr_ack_blocked``     ``mshr_ack_queued``, ``mshr_ack_valid``      66.3 ps
+jl2_fabric_if  ``mshr_ack_sent``        ``mshr_ack_valid``, ``mshr_ack_queued``,     113.0 ps
                                         ``snp_rsp_valid``
-jl2_fabric_if  ``mshr_req_blocked``     ``mshr_req_queued``, ``mshr_req_valid``      68.4 ps    +1,043.6
-                                                                                                ps
-jl2_fabric_if  ``mshr_req_sent``        ``vb_req_line``, ``iq_line_flat``,           440.4 ps   +671.6 ps
+jl2_fabric_if  ``mshr_req_blocked``     ``mshr_req_queued``, ``mshr_req_valid``      68.4 ps
+jl2_fabric_if  ``mshr_req_sent``        ``vb_req_line``, ``iq_line_flat``,           440.4 ps
                                         ``iq_valid_vec``, ``mshr_req_valid``,
                                         ``mshr_req_queued``, ``vb_req_valid``
-jl2_fabric_if  ``snp_dat_sent``         ``vb_dat_line``, ``iq_line_flat``,           461.3 ps   +650.7 ps
+jl2_fabric_if  ``snp_dat_sent``         ``vb_dat_line``, ``iq_line_flat``,           461.3 ps
                                         ``iq_valid_vec``, ``snp_dat_valid``,
                                         ``vb_dat_valid``
-jl2_fabric_if  ``snp_rsp_sent``         ``mshr_ack_valid``, ``mshr_ack_queued``,     238.2 ps   +873.8 ps
+jl2_fabric_if  ``snp_rsp_sent``         ``mshr_ack_valid``, ``mshr_ack_queued``,     238.2 ps
                                         ``snp_rsp_valid``
-jl2_fabric_if  ``vb_dat_sent``          ``vb_dat_line``, ``iq_line_flat``,           493.2 ps   +618.8 ps
+jl2_fabric_if  ``vb_dat_sent``          ``vb_dat_line``, ``iq_line_flat``,           493.2 ps
                                         ``iq_valid_vec``, ``snp_dat_valid``,
                                         ``vb_dat_valid``
-jl2_fabric_if  ``vb_req_blocked``       ``vb_req_line``, ``iq_line_flat``,           332.1 ps   +779.9 ps
+jl2_fabric_if  ``vb_req_blocked``       ``vb_req_line``, ``iq_line_flat``,           332.1 ps
                                         ``iq_valid_vec``, ``vb_req_valid``
-jl2_fabric_if  ``vb_req_sent``          ``vb_req_line``, ``iq_line_flat``,           425.9 ps   +686.1 ps
+jl2_fabric_if  ``vb_req_sent``          ``vb_req_line``, ``iq_line_flat``,           425.9 ps
                                         ``iq_valid_vec``, ``mshr_req_valid``,
                                         ``vb_req_valid``, ``mshr_req_queued``
-jl2_inv_queue  ``iq_apply_urgent``      ``fence_wait``, ``msg_wait``                 115.4 ps   +996.6 ps
-jl2_regs       ``s_apb_prdata``         ``s_apb_paddr``, ``rst_n``,                  367.5 ps   +744.5 ps
+jl2_inv_queue  ``iq_apply_urgent``      ``fence_wait``, ``msg_wait``                 115.4 ps
+jl2_regs       ``s_apb_prdata``         ``s_apb_paddr``, ``rst_n``,                  367.5 ps
                                         ``s_apb_penable``, ``s_apb_psel``,
                                         ``victim_busy``, ``mshr_busy``,
                                         ``snoop_busy``, ``outstanding``,
                                         ``iq_count``, ``s_apb_pwrite``,
                                         ``cfg_node_id``, ``init_done``
-jl2_regs       ``s_apb_pready``         ``rst_n``                                    41.8 ps    +1,070.2
-                                                                                                ps
-jl2_regs       ``s_apb_pslverr``        ``s_apb_paddr``, ``rst_n``,                  294.0 ps   +818.0 ps
+jl2_regs       ``s_apb_pready``         ``rst_n``                                    41.8 ps
+jl2_regs       ``s_apb_pslverr``        ``s_apb_paddr``, ``rst_n``,                  294.0 ps
                                         ``s_apb_penable``, ``s_apb_psel``
-jl2_req_pipe   ``core_rsp2_data``       ``dc_rd_data0``, ``dc_rd_data1``             217.0 ps   +895.0 ps
-jl2_req_pipe   ``core_rsp_data``        ``dc_rd_data0``, ``dc_rd_data1``             248.2 ps   +863.8 ps
-jl2_req_pipe   ``dc_wr_data``           ``mshr_fill_rd_data``                        41.5 ps    +1,070.5
-                                                                                                ps
-jl2_req_pipe   ``iq_apply_grant``       ``mshr_inst_prim_op``, ``core_rsp_free``,    1,133.2 ps +411.8 ps
+jl2_req_pipe   ``core_rsp2_data``       ``dc_rd_data0``, ``dc_rd_data1``             217.0 ps
+jl2_req_pipe   ``core_rsp_data``        ``dc_rd_data0``, ``dc_rd_data1``             248.2 ps
+jl2_req_pipe   ``dc_wr_data``           ``mshr_fill_rd_data``                        41.5 ps
+jl2_req_pipe   ``iq_apply_grant``       ``mshr_inst_prim_op``, ``core_rsp_free``,    1,133.2 ps
                                         ``mshr_drain_vec``, ``mshr_free_vec``,
                                         ``dc_wb_hold``, ``mshr_inst_prim_size64``,
                                         ``vb_free_vec``, ``mshr_inst_prim_valid``,
@@ -472,83 +556,62 @@ jl2_req_pipe   ``iq_apply_grant``       ``mshr_inst_prim_op``, ``core_rsp_free``
                                         ``core_creq_next_valid``,
                                         ``core_creq_valid``, ``iq_apply_valid``,
                                         ``iq_apply_urgent``
-jl2_req_pipe   ``iq_drop_line``         ``iq_line_flat``, ``iq_valid_vec``           538.1 ps   +573.9 ps
-jl2_req_pipe   ``iq_drop_valid``        ``iq_line_flat``, ``iq_valid_vec``           488.4 ps   +623.6 ps
-jl2_req_pipe   ``mshr_inst_grant``      ``dc_wb_hold``, ``mshr_inst_prim_op``,       386.7 ps   +725.3 ps
+jl2_req_pipe   ``iq_drop_line``         ``iq_line_flat``, ``iq_valid_vec``           538.1 ps
+jl2_req_pipe   ``iq_drop_valid``        ``iq_line_flat``, ``iq_valid_vec``           488.4 ps
+jl2_req_pipe   ``mshr_inst_grant``      ``dc_wb_hold``, ``mshr_inst_prim_op``,       386.7 ps
                                         ``core_rsp_free``,
                                         ``mshr_inst_prim_size64``,
                                         ``mshr_inst_prim_valid``,
                                         ``mshr_inst_kind``, ``snp_op_valid``,
                                         ``mshr_inst_valid``, ``mshr_inst_aged``
-jl2_req_pipe   ``mshr_tgt_park_valid``  ``mshr_retire_idx``, ``mshr_retire_valid``   301.6 ps   +810.4 ps
-jl2_req_pipe   ``snp_data``             ``dc_rd_data0``, ``dc_rd_data1``             162.0 ps   +950.0 ps
-jl2_req_pipe   ``snp_op_grant``         ``dc_wb_hold``, ``mshr_inst_prim_op``,       451.4 ps   +660.6 ps
+jl2_req_pipe   ``mshr_tgt_park_valid``  ``mshr_retire_idx``, ``mshr_retire_valid``   301.6 ps
+jl2_req_pipe   ``snp_data``             ``dc_rd_data0``, ``dc_rd_data1``             162.0 ps
+jl2_req_pipe   ``snp_op_grant``         ``dc_wb_hold``, ``mshr_inst_prim_op``,       451.4 ps
                                         ``core_rsp_free``,
                                         ``mshr_inst_prim_size64``,
                                         ``mshr_inst_prim_valid``,
                                         ``mshr_inst_kind``, ``mshr_inst_valid``,
                                         ``snp_op_valid``, ``mshr_inst_aged``
-jl2_req_pipe   ``vb_alloc_valid``       ``iq_line_flat``, ``iq_valid_vec``           476.3 ps   +635.7 ps
-jl2_req_pipe   ``vb_data``              ``dc_rd_data0``, ``dc_rd_data1``             207.8 ps   +904.2 ps
-jl2_core_if    ``creq_addr``            ``s_core_req_addr``                          145.0 ps   +967.0 ps
-jl2_core_if    ``creq_amo``             ``s_core_req_amo``                           88.4 ps    +1,023.6
-                                                                                                ps
-jl2_core_if    ``creq_id``              ``s_core_req_id``                            57.8 ps    +1,054.2
-                                                                                                ps
-jl2_core_if    ``creq_next_addr``       ``s_core_req_addr``                          259.4 ps   +852.6 ps
-jl2_core_if    ``creq_next_amo``        ``s_core_req_amo``                           149.2 ps   +962.8 ps
-jl2_core_if    ``creq_next_id``         ``s_core_req_id``                            144.8 ps   +967.2 ps
-jl2_core_if    ``creq_next_op``         ``s_core_req_op``                            163.8 ps   +948.2 ps
-jl2_core_if    ``creq_next_size``       ``s_core_req_size``                          163.0 ps   +949.0 ps
-jl2_core_if    ``creq_next_valid``      ``s_core_req_wstrb``, ``s_core_req_size``,   457.1 ps   +654.9 ps
+jl2_req_pipe   ``vb_alloc_valid``       ``iq_line_flat``, ``iq_valid_vec``           476.3 ps
+jl2_req_pipe   ``vb_data``              ``dc_rd_data0``, ``dc_rd_data1``             207.8 ps
+jl2_core_if    ``creq_addr``            ``s_core_req_addr``                          145.0 ps
+jl2_core_if    ``creq_amo``             ``s_core_req_amo``                           88.4 ps
+jl2_core_if    ``creq_id``              ``s_core_req_id``                            57.8 ps
+jl2_core_if    ``creq_next_addr``       ``s_core_req_addr``                          259.4 ps
+jl2_core_if    ``creq_next_amo``        ``s_core_req_amo``                           149.2 ps
+jl2_core_if    ``creq_next_id``         ``s_core_req_id``                            144.8 ps
+jl2_core_if    ``creq_next_op``         ``s_core_req_op``                            163.8 ps
+jl2_core_if    ``creq_next_size``       ``s_core_req_size``                          163.0 ps
+jl2_core_if    ``creq_next_valid``      ``s_core_req_wstrb``, ``s_core_req_size``,   457.1 ps
                                         ``s_core_req_addr``, ``s_core_req_op``,
                                         ``s_core_req_amo``, ``rst_n``,
                                         ``s_core_req_valid``
-jl2_core_if    ``creq_next_wdata``      ``s_core_req_wdata``                         144.8 ps   +967.2 ps
-jl2_core_if    ``creq_next_wstrb``      ``s_core_req_op``, ``s_core_req_addr``,      399.7 ps   +712.3 ps
+jl2_core_if    ``creq_next_wdata``      ``s_core_req_wdata``                         144.8 ps
+jl2_core_if    ``creq_next_wstrb``      ``s_core_req_op``, ``s_core_req_addr``,      399.7 ps
                                         ``s_core_req_size``, ``s_core_req_wstrb``
-jl2_core_if    ``creq_op``              ``s_core_req_op``                            129.9 ps   +982.1 ps
-jl2_core_if    ``creq_size``            ``s_core_req_size``                          93.0 ps    +1,019.0
-                                                                                                ps
-jl2_core_if    ``creq_valid``           ``s_core_req_wstrb``, ``s_core_req_size``,   387.7 ps   +724.3 ps
+jl2_core_if    ``creq_op``              ``s_core_req_op``                            129.9 ps
+jl2_core_if    ``creq_size``            ``s_core_req_size``                          93.0 ps
+jl2_core_if    ``creq_valid``           ``s_core_req_wstrb``, ``s_core_req_size``,   387.7 ps
                                         ``rst_n``, ``s_core_req_addr``,
                                         ``s_core_req_op``, ``s_core_req_valid``,
                                         ``s_core_req_amo``
-jl2_core_if    ``creq_wdata``           ``s_core_req_wdata``                         88.0 ps    +1,024.0
-                                                                                                ps
-jl2_core_if    ``creq_wstrb``           ``s_core_req_op``, ``s_core_req_addr``,      379.9 ps   +732.1 ps
+jl2_core_if    ``creq_wdata``           ``s_core_req_wdata``                         88.0 ps
+jl2_core_if    ``creq_wstrb``           ``s_core_req_op``, ``s_core_req_addr``,      379.9 ps
                                         ``s_core_req_size``, ``s_core_req_wstrb``
-jl2_core_if    ``s_core_req_ready``     ``rst_n``                                    85.7 ps    +1,026.3
-                                                                                                ps
-jl2_core_if    ``s_core_rsp_valid``     ``rst_n``                                    132.9 ps   +979.1 ps
-============== ======================== ============================================ ========== =========
+jl2_core_if    ``s_core_req_ready``     ``rst_n``                                    85.7 ps
+jl2_core_if    ``s_core_rsp_valid``     ``rst_n``                                    132.9 ps
+============== ======================== ============================================ ==========
 
 ``jl2_data_ctrl``, ``jl2_victim_buf`` and ``jl2_tag_array`` have no such
-path. Before the cut of commit ee65a8f, ``jl2_req_pipe`` decided the grant
-of a core request and the reservation of its response slots back into
-``jl2_core_if`` (``core_creq_grant``, ``core_rsp_reserve``) in the cycle
-that its inputs from ``jl2_mshr``, ``jl2_victim_buf``, ``jl2_data_ctrl`` and
-``jl2_core_if`` arrived. Those 20 pairs of buses missed both budgets by up to
-148.4 ps, and the commit registers both outputs. Every other path fits the
-1,112 ps that the two budgets leave, and its whole path through the
-neighbouring units is timed by ``make synth``.
+path.
 
-The one path that is not cut is the grant of the invalidation queue
-(``iq_apply_grant``), which ``jl2_req_pipe`` decides from the same inputs.
-After the cut it needs 1,133.2 ps, 21.2 ps more than the two budgets leave.
-``jl2_inv_queue`` takes the grant through a few gates into its flops, so
-the SDC gives this port its own budget: 400 ps for ``jl2_inv_queue`` and
-the wire (its maximum input delay is 2,378 ps), and the rest of the cycle
-for ``jl2_req_pipe`` (a maximum output delay of 400 ps). The slack given
-above is against that budget. On its synthesized netlist ``jl2_inv_queue``
-meets its 400 ps with 235 ps to spare.
 
 7.4 Register-file outputs
 -------------------------
 
-The register-file Liberty views have one corner (section 2), so an output
-that a tile drives through logic alone is hold-checked at BC with the slow
-tile delay. Such outputs are not registered. A flop on the read data of
+The register-file Liberty views are typical (section 2), so an output that a
+tile drives through logic alone is hold-checked at BC with the typical tile
+delay. Such outputs are not registered. A flop on the read data of
 ``jl2_data_ctrl`` would add a cycle to the load hit, which is at its
 5-cycle limit. Instead every such output is hold-checked with 120 ps of
 extra margin, which covers the tile's corner spread (section 3). The SDC
@@ -574,48 +637,56 @@ is earlier than any tile output, so their hold checks are conservative. In
 get the same margin.
 
 The margin is met in ``jl2_tag_array`` after routing, with a BC hold slack
-of +8.1 ps, where the earlier layout missed by 1.8 ps. ``jl2_data_ctrl`` and
-``jl2_mshr`` met it after global route in the first attempt and have no
-routed figure.
+of +7.0 ps. ``jl2_data_ctrl`` and ``jl2_mshr`` have no routed figure.
 
 7.5 Results
 -----------
 
-The units were run by ``make pnr-unit-<unit>`` on this release's RTL,
-three or four at a time with two threads each, on a machine shared with
-other work, and read by ``make pnr-report``. ``jl2_req_pipe`` and
-``jl2_core_if`` were first started on the RTL before the registered core
-grant, then stopped and started again on this release's RTL. Four units
-were routed, and each meets setup and hold at both corners with no router
-DRC violation. The other six were stopped unfinished, and for them the
-table gives the flow's setup slack after the last step that ended. The
-state of every unit is listed below.
+The units were laid out again by ``make pnr-unit-<unit>`` with the generated
+budgets and the tile derate of section 3, two at a time with two threads
+each (``FLOW_CORES=2``), on a machine shared with other work, and each was
+read by ``syn/report.py pnr`` as it ended. ``jl2_inv_queue``,
+``jl2_tag_array`` and ``jl2_snoop`` were run on the RTL of commit 1ce8413
+with the budgets generated on it. The others were run on the RTL of commit
+c210f40, which changes ``jl2_fabric_if``, ``jl2_fabric_in``, ``jl2_core_if``,
+``jl2_regs`` and ``jl2_req_decide``, with the budgets generated again on it.
+At some ports of the first three units the two budget files differ by up to
+99 ps, so those three must be run again on the present file. The state of
+every unit is listed below.
 
-============== ============================================ ======================== ====================== ==================== ======
-Unit           State                                        Setup WC / BC            Hold WC / BC           Core area            Cells
-============== ============================================ ======================== ====================== ==================== ======
+============== ============================== ======================== ====================== ==================== ======
+Unit           State                          Setup WC / BC            Hold WC / BC           Core area            Cells
+============== ============================== ======================== ====================== ==================== ======
 jl2_data_ctrl  not started
-jl2_mshr       reached global route, detailed route stopped +43.7 ps after global
-               unfinished                                   route
-jl2_snoop      not started
-jl2_victim_buf reached global route, detailed route stopped +815.7 ps after global
-               unfinished                                   route
-jl2_fabric_if  routed, 0 DRC                                +389.4 ps / +782.8 ps    +29.2 ps / +32.9 ps    2,314.9 um2, 48.5%   9,091
-jl2_inv_queue  routed, 0 DRC                                +161.4 ps / +294.5 ps    +68.6 ps / +47.2 ps    1,056.8 um2, 44.9%   3,896
-jl2_regs       routed, 0 DRC                                +558.3 ps / +870.3 ps    +85.3 ps / +45.7 ps    207.1 um2, 49.6%     961
-jl2_tag_array  routed, 0 DRC                                +1,592.5 ps / +1,674.5   +51.6 ps / +8.1 ps     8,507.8 um2, 21.7%   3,491
-                                                            ps
-jl2_req_pipe   reached clock tree, global route stopped     +130.8 ps after clock
-               unfinished                                   tree
-jl2_core_if    not started
-============== ============================================ ======================== ====================== ==================== ======
+jl2_mshr       detailed route unfinished
+jl2_snoop      routed, 0 DRC, setup missed    -0.8 ps / +276.9 ps      +40.3 ps / +6.3 ps     15,439.1 um2, 28.0%  18,818
+               at WC
+jl2_victim_buf not started
+jl2_fabric_if  routed, 0 DRC                  +81.7 ps / +210.3 ps     +28.2 ps / +31.2 ps    2,299.4 um2, 48.7%   9,086
+jl2_inv_queue  routed, 0 DRC                  +175.4 ps / +307.6 ps    +70.6 ps / +46.4 ps    1,056.8 um2, 44.9%   3,895
+jl2_regs       routed, 0 DRC                  +540.9 ps / +863.5 ps    +89.9 ps / +49.1 ps    208.6 um2, 48.6%     950
+jl2_tag_array  routed, 0 DRC                  +273.8 ps / +293.6 ps    +51.1 ps / +7.0 ps     8,507.8 um2, 21.7%   3,506
+jl2_req_pipe   not started
+jl2_core_if    detailed route unfinished
+============== ============================== ======================== ====================== ==================== ======
 
-The routed units have 0, 0, 0 and 6 macros and a WC power of 2.150 mW
-(``jl2_fabric_if``), 0.465 mW (``jl2_inv_queue``), 0.072 mW (``jl2_regs``)
-and 12.500 mW (``jl2_tag_array``). In the first attempt on the same RTL,
-``jl2_data_ctrl`` reached detailed route with +666.3 ps of setup and
-+10.3 ps of hold slack after global route, at 50,136.1 um2 and 26.5%
-utilization, and was stopped at 14.4 GB.
+The routed units have 24, 0, 0, 0 and 6 macros and a WC power of 52.2 mW
+(``jl2_snoop``), 2.16 mW (``jl2_fabric_if``), 0.458 mW (``jl2_inv_queue``),
+0.062 mW (``jl2_regs``) and 12.5 mW (``jl2_tag_array``).
+
+``jl2_snoop`` misses setup at WC by 0.8 ps on the path from
+``vb_valid_vec[2]`` to ``vb_snp_idx[0]``, which passes the unit without a
+flop from ``jl2_victim_buf`` back to ``jl2_victim_buf``. Its budgets leave
+it 525 ps between the two ports, where synthesis needed 377.6 ps. The whole
+path has +1,374 ps of slack at WC in the layout build with its units kept
+(``make synth-budgets``), so the miss comes from
+the split of section 7.3, which gives the middle unit of such a chain only
+the difference of the shares of its two ports. The worst paths of
+``jl2_fabric_if`` (``mshr_req_queued`` to ``mshr_req_sent``, through the
+unit) and of ``jl2_tag_array`` (a tile read to ``core_rd_row``) also end at
+a unit output. In ``jl2_tag_array`` the tile read is timed at the
+derated 327 ps at both corners, which is why its BC setup slack is close to
+its WC one.
 
 7.6 Run time and memory
 -----------------------
@@ -630,12 +701,14 @@ over an hour. The runs got about 0.6 to 0.7 of a core per thread on the
 shared machine. Detailed route held 7.4 GB in ``jl2_mshr`` and passed
 14.4 GB in ``jl2_data_ctrl`` within its first pass, when the memory of all
 layout runs together, sampled every minute, reached 21.2 GB.
-That run was stopped to keep the machine within its memory. In the second
-attempt, the first detailed route of ``jl2_mshr`` was killed at 5.7 GB when
-the machine ran out of memory, and was run again from its global route
-result. The units now
-run two at a time, and ``jl2_data_ctrl`` is run again from its global route
-last, alone.
+That run was stopped to keep the machine within its memory.
+
+In the runs of section 7.5 the flow took 3.1 min for ``jl2_regs``, 10.7 min
+for ``jl2_inv_queue``, 20.2 min for ``jl2_fabric_if``, 22.9 min for
+``jl2_tag_array`` and 44.7 min for ``jl2_snoop``, with peaks of 1.2 GB,
+2.0 GB, 3.1 GB, 3.2 GB and 7.9 GB (``jl2_snoop`` in detailed route). Two units run
+at a time, chosen so that two large detailed routes do not meet, and
+``jl2_data_ctrl`` runs last, alone.
 
 8 MSHR file area
 ================
