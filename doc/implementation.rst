@@ -411,12 +411,15 @@ cycle, also where a path passes a unit without a flop.
 as modules (``build/syn/budgets``) and times every net between two units at
 WC with the tile derate (``syn/unit_boundaries.tcl``). ``syn/unit_budgets.py``
 then takes the worst path through the driving pin of each net, with its
-arrival A and slack S, and places the port at A + S × w in the cycle of
-period T. The share w = A / (T − S) is the part of the path before the port,
-held between 0.25 and 0.75, so the driver of a port straight from a flop
-still has room for its wire to the pin. The driving unit gets T minus that
-point as its maximum output delay and every receiving unit the point as its
-maximum input delay. A bus takes the earliest point of its bits. A unit port
+arrival A and slack S, and places the port at A × T / (T − S) in the cycle
+of period T. The worst path is so stretched to the whole cycle, and every
+unit along it keeps its own part of the path plus a share of the slack in
+proportion to that part, also a unit that the path passes without a flop.
+The point is held at least 100 ps, or half the slack where that is less,
+inside both ends of the window A to A + S, so a port driven straight from a
+flop, or into one, still leaves room for the wire to the pin. The driving
+unit gets T minus that point as its maximum output delay and every receiving
+unit the point as its maximum input delay, bit by bit. A unit port
 that is also a port of ``jl2_top``, or that no timed path passes, keeps the
 budget of section 3. The result is written to ``syn/jl2_unit_budgets.sdc``,
 which ``syn/jl2_top.sdc`` reads for the unit named by ``current_design``.
@@ -434,24 +437,24 @@ Driving unit   Output                   Receiving unit Input                    
 ============== ======================== ============== ========================= ========== ========== =========== ==========
 jl2_mshr       ``ack_queued``           jl2_fabric_if  ``mshr_ack_queued``       1,056.7 ps +834.3 ps  1,267.7 ps  1,510.3 ps
 jl2_fabric_if  ``mshr_ack_sent``        jl2_mshr       ``ack_sent``              1,292.7 ps +834.3 ps  930.4 ps    1,847.6 ps
-jl2_mshr       ``retire_idx``           jl2_req_pipe   ``mshr_retire_idx``       100.6 ps   +834.3 ps  2,468.8 ps  309.2 ps
-jl2_req_pipe   ``mshr_tgt_park_valid``  jl2_mshr       ``tgt_park_valid``        470.6 ps   +834.3 ps  2,098.8 ps  679.2 ps
+jl2_mshr       ``retire_idx``           jl2_req_pipe   ``mshr_retire_idx``       100.6 ps   +834.3 ps  2,577.4 ps  200.6 ps
+jl2_req_pipe   ``mshr_tgt_park_valid``  jl2_mshr       ``tgt_park_valid``        470.6 ps   +834.3 ps  2,105.4 ps  672.6 ps
 jl2_mshr       ``ack_valid``            jl2_fabric_if  ``mshr_ack_valid``        1,039.4 ps +862.8 ps  1,270.3 ps  1,507.7 ps
 jl2_core_if    ``creq_next_valid``      jl2_req_pipe   ``core_creq_next_valid``  1,331.7 ps +877.5 ps  831.4 ps    1,946.6 ps
-jl2_mshr       ``inst_idx``             jl2_req_pipe   ``mshr_inst_idx``         94.1 ps    +896.5 ps  2,459.8 ps  318.2 ps
-jl2_mshr       ``inst_prim_op``         jl2_req_pipe   ``mshr_inst_prim_op``     442.1 ps   +896.5 ps  2,111.8 ps  666.2 ps
+jl2_mshr       ``inst_idx``             jl2_req_pipe   ``mshr_inst_idx``         94.1 ps    +896.5 ps  2,583.9 ps  194.1 ps
+jl2_mshr       ``inst_prim_op``         jl2_req_pipe   ``mshr_inst_prim_op``     442.1 ps   +896.5 ps  2,125.2 ps  652.8 ps
 jl2_mshr       ``inst_prim_valid``      jl2_req_pipe   ``mshr_inst_prim_valid``  492.6 ps   +912.4 ps  2,044.5 ps  733.5 ps
 jl2_mshr       ``inst_prim_size64``     jl2_req_pipe   ``mshr_inst_prim_size64`` 479.9 ps   +912.6 ps  2,063.3 ps  714.7 ps
 jl2_core_if    ``creq_valid``           jl2_req_pipe   ``core_creq_valid``       1,305.6 ps +933.9 ps  811.2 ps    1,966.8 ps
-jl2_mshr       ``inst_valid``           jl2_req_pipe   ``mshr_inst_valid``       454.1 ps   +940.1 ps  2,088.9 ps  689.1 ps
-jl2_req_pipe   ``mshr_inst_done_valid`` jl2_mshr       ``inst_done_valid``       332.9 ps   +941.4 ps  2,209.8 ps  568.2 ps
-jl2_req_pipe   ``iq_apply_grant``       jl2_inv_queue  ``iq_apply_grant``        1,616.7 ps +986.7 ps  421.3 ps    2,356.7 ps
+jl2_mshr       ``inst_valid``           jl2_req_pipe   ``mshr_inst_valid``       454.1 ps   +940.1 ps  2,091.6 ps  686.4 ps
+jl2_req_pipe   ``mshr_inst_done_valid`` jl2_mshr       ``inst_done_valid``       332.9 ps   +941.4 ps  2,274.5 ps  503.5 ps
+jl2_req_pipe   ``iq_apply_grant``       jl2_inv_queue  ``iq_apply_grant``        1,616.7 ps +986.7 ps  274.6 ps    2,503.4 ps
 ============== ======================== ============== ========================= ========== ========== =========== ==========
 
 ``jl2_req_pipe`` decides the grant of the invalidation queue
 (``iq_apply_grant``) in the cycle that its inputs from ``jl2_mshr``,
 ``jl2_core_if`` and ``jl2_data_ctrl`` arrive. Its budgets leave
-``jl2_req_pipe`` 2,356.7 ps and ``jl2_inv_queue`` 421.3 ps for the few gates
+``jl2_req_pipe`` 2,503.4 ps and ``jl2_inv_queue`` 274.6 ps for the few gates
 into its flops.
 
 Paths from a unit input to a unit output without a flop are found on the

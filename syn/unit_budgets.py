@@ -20,7 +20,7 @@ UNITS = ("core_if", "req_pipe", "tag_array", "data_ctrl", "mshr",
          "victim_buf", "snoop", "inv_queue", "fabric_if", "regs")
 
 WORST_LISTED = 20
-MIN_SHARE    = 0.25
+WIRE_ALLOWANCE = 100.0
 
 
 def fail(message):
@@ -202,23 +202,28 @@ def boundary_timing(report):
 def split_point(arrival, slack, period):
     """Point of the cycle where the port is budgeted.
 
-    The worst path through the port uses arrival before it and
-    period - slack - arrival after it. Its slack is shared in proportion
-    to those two parts, with at least a quarter of it on either side, so
-    a port driven straight from a flop still leaves its driver room for
-    the wire to the pin.
+    The worst path through the port is stretched to the whole period, so
+    every unit along it keeps its own part of the path and gets a share of
+    the slack in proportion to that part. A unit in the middle of a path
+    through several units then gets its own share too. A port driven
+    straight from a flop, or straight into one, still leaves its neighbour
+    WIRE_ALLOWANCE ps, or half the slack where that is less, for the wire.
     """
-    share = min(max(arrival / (period - slack), MIN_SHARE), 1.0 - MIN_SHARE)
-    return min(max(arrival + slack * share, 0.0), period)
+    delay = period - slack
+    if delay <= 0.0:
+        fail("path of %.1f ps through a port" % delay)
+    allowance = min(WIRE_ALLOWANCE, max(slack, 0.0) / 2.0)
+    point = arrival * period / delay
+    point = min(max(point, arrival + allowance), arrival + slack - allowance)
+    return min(max(point, 0.0), period)
 
 
 def budgets(ports, top_ports, timing, period):
     outputs = defaultdict(dict)
     inputs = defaultdict(dict)
     boundaries = []
-    driver_point = {}
 
-    # Point of every driving bus, the earliest of its bits
+    # Point of every driving bit
     for net, ends in ports.items():
         if net is None or net in top_ports:
             continue
@@ -227,15 +232,9 @@ def budgets(ports, top_ports, timing, period):
         if len(drivers) != 1 or not receivers or timing.get(net) is None:
             continue
         arrival, slack, driver_pin = timing[net]
-        unit, port = drivers[0][0], drivers[0][1]
-        point = split_point(arrival, slack, period)
-        key = (unit, port)
-        driver_point[key] = min(driver_point.get(key, period), point)
+        point = round(split_point(arrival, slack, period), 1)
         boundaries.append((slack, arrival, net, drivers[0], receivers, driver_pin))
-
-    for slack, arrival, net, driver, receivers, driver_pin in boundaries:
-        point = round(driver_point[(driver[0], driver[1])], 1)
-        outputs[driver[0]][driver[2]] = (driver[1], round(period - point, 1))
+        outputs[drivers[0][0]][drivers[0][2]] = (drivers[0][1], round(period - point, 1))
         for receiver in receivers:
             inputs[receiver[0]][receiver[2]] = (receiver[1], point)
     return outputs, inputs, sorted(boundaries, key=lambda item: item[0])
