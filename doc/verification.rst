@@ -807,10 +807,10 @@ jl2_top_chk        jl2_top        Valid/ready stability, known values on valid o
                                   ownership seen at the ports, CompAck within 51 + 9 ×
                                   MSHRS cycles of the last fill beat (64 more after an LR,
                                   stalls excluded) and a watchdog on every request,
-                                  transaction and snoop. It also records every valid,
-                                  ready and credit output, ``s_apb_pready`` and ``irq``
-                                  found not low in a reset cycle, from power-up on, for
-                                  reset_outputs_low
+                                  transaction and snoop. Every valid, ready and credit
+                                  output, ``s_apb_pready`` and ``irq`` low in every reset
+                                  cycle, the first included (a_reset_quiet), each one
+                                  found high also recorded for reset_outputs_low
 jl2_core_if_chk    jl2_core_if    Ready low in reset, in the walk and behind a FENCE, the
                                   input queue bound, no FENCE or ERROR passed to the
                                   pipeline, response slots reserved before use, responses
