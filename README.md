@@ -82,7 +82,7 @@ line per row of its table and a count line of its own.
 | `make synth` | OpenROAD flow synthesis and OpenSTA timing at the slow corner, default and layout builds (`make synth-paths` groups the worst paths by unit, `make tile-paths` lists the register-file tile paths with and without their slow-corner derate, `make synth-unit-<unit>` synthesizes one unit of the layout build alone) | outside CI |
 | `make synth-budgets` | Synthesizes the layout build with its units kept, times the nets between units and writes the unit port budgets `syn/jl2_unit_budgets.sdc` | outside CI |
 | `make pnr` | Placement and routing of the 32 KiB, 4-way build unit by unit: each of the ten units instanced by `jl2_top` laid out as a design of its own (see below); `make pnr-report` prints the figures of every unit | outside CI |
-| `make gls` | Reset and read tests of the synthesized layout netlist from unknown state in Icarus | outside CI |
+| `make gls` | reset and read tests passed on the layout netlist of the RTL of 5ba99eb, with every valid, credit and irq output held low in reset (`make synth-layout` then `make gls`, 122,744 cells): read compares 32 beats of 8 lines, 8 requests and 8 CompAcks, no wrong beat; reset finds no control output high or unknown in any reset cycle, no unknown control output in 2,265 cycles, and reads 18 registers right |
 
 `make pnr` lays out the 32 KiB, 4-way build (CAPACITY=32768, WAYS=4, every
 other parameter at its default) unit by unit. At about 123,000 cells the
@@ -150,10 +150,11 @@ against 2,778 ps, before placement.
 |---|---|---|---|---|---|---|---|
 | layout (32 KiB, 4 ways) | previous release | 181,546 | 24,020 | 57 | | +505.7 ps | 0 |
 | layout (32 KiB, 4 ways) | this release, before the registered core grant | 122,873 | 15,193 | 105 | 32,163.0 um2 | +512.3 ps | 0 |
-| layout (32 KiB, 4 ways) | this release | 123,002 | 15,198 | 105 | 32,264.5 um2 | +550.4 ps | 0 |
+| layout (32 KiB, 4 ways) | this release, before the outputs held low in reset | 123,002 | 15,198 | 105 | 32,264.5 um2 | +550.4 ps | 0 |
+| layout (32 KiB, 4 ways) | this release (5ba99eb), tiles derated at WC | 122,744 | 15,198 | 105 | 32,228.9 um2 | +516.5 ps | 0 |
 | default (256 KiB, 8 ways) | previous release (fbc8660) | 214,897 | 24,186 | 319 | | +551.6 ps | 0 |
 | default (256 KiB, 8 ways) | this release, before the registered core grant | 156,204 | 15,352 | 367 | 107,205.3 um2 | +523.5 ps | 0 |
-| default (256 KiB, 8 ways) | this release | 156,515 | 15,357 | 367 | 107,284.9 um2 | +567.9 ps | 0 |
+| default (256 KiB, 8 ways) | this release, before the outputs held low in reset | 156,515 | 15,357 | 367 | 107,284.9 um2 | +567.9 ps | 0 |
 
 The worst path of both builds is the combinational APB read from
 `s_apb_paddr` to `s_apb_prdata`.
@@ -264,14 +265,19 @@ Other runs, each with its target:
   leaves, which the interface specification allows (section 6.3).
 - Mutant 153 is proved equivalent only with the formal build's parameters,
   because the other builds are too large for `make miter`.
-- Mutant 156 (the wrap compare of `jl2_rr_pick` inverted) survives. It
-  only changes which of two entries that become pending in the same cycle
-  the MSHR file or the victim buffer serves first, an order that the
-  interface specification leaves free (sections 5.5 and 8). It changes the
-  run at the ports, so it cannot be proved equivalent either.
+- Mutant 156 (the wrap compare of `jl2_rr_pick` inverted) survives. The
+  compare is used only while no entry is pending, so the mutant parks an
+  idle picker of the MSHR file or the victim buffer on entry 0 instead of
+  moving it on, and changes which of several pending entries is served
+  first after an idle cycle. The interface specification leaves that order
+  free (sections 5.5 and 8), and the run at the ports changes, so the row
+  can be neither killed by a test of the specification nor proved
+  equivalent.
 - Three mutant rows survive (26, 47 and 156), one more than the two waived
-  survivors that the requirements allow in a block's mutant table, and none
-  of them has a test or a proof.
+  survivors that the requirements allow in a block's mutant table. Rows 47
+  and 156 change only orders that the interface specification leaves free.
+  Row 26 has the proof of `make miter-plru` on `jl2_plru` alone, at up to 16
+  sets and under the unproved assumption above, and no test.
 - In mutant rows 90, 91, 94, 95 and 160 a bound checker stops the run before
   the test's own check, so those checks were seen failing only with
   `+verilator+error+limit+1000`.
