@@ -2086,8 +2086,15 @@ ran on a clean clone of commit 1ce8413 and ``make mutants`` on the same
 clone after it, checked out at commit 858e2a4 (81 rows), both under
 ``taskset -c 0,1``. ``make lint`` and ``make elab`` ran on one processor
 (``taskset -c 2``). Because the CI machine is idle, the estimate for CI is
-the processor time of each target spread over two processors. The whole
-``.ci/run`` has not been timed in one piece.
+the processor time of each target spread over two processors.
+
+The whole ``.ci/run`` was then timed in one piece on a clean clone of
+commit 5ba99eb, with an empty HOME and CI=true under ``taskset -c 0,1``,
+while layout runs and other jobs loaded the other six processors of the
+host. It passed in 2,674 s: ``make lint`` 17 s, ``make test`` 1,777 s (343
+passed and the listed known failure), ``make elab`` 16 s and ``make
+mutants`` 864 s (69 killed, 3 survived, 1 equivalent and 8 lost, not run,
+every row as recorded). Its processor time was 5,259 s.
 
 The measured and estimated times are listed below. The warm run removed
 ``build/mutants/tb`` after the cold one and ran the target again, so its

@@ -186,7 +186,7 @@ Other runs, each with its target:
 
 | Run | Result |
 |---|---|
-| `make test` | 334 runs: 333 passed, 1 failed (`tiny/rand_2c +IQ_LOAD`, listed). The L2's ten builds gave 248 passed and the listed failure, among them the 15 system runs of `hnsys`, the home's testbench 79 passed and its unit tests 6 passed. On a clean clone of 1ce8413 under `taskset -c 0,1` of the shared host, `make test` ran 336 runs with the listed failure the only one, in 2,620 s of wall time and 3,474 s of processor time. The home's testbench now has 81 runs, all passing under `make hn-tb` |
+| `make test` | 344 runs on the tree of 5ba99eb, run by `.ci/run` on a clean clone under `taskset -c 0,1`: 343 passed, 1 failed (`tiny/rand_2c +IQ_LOAD`, listed). The L2's ten builds gave 253 passed and the listed failure, among them the 15 system runs of `hnsys`, the home's testbench 84 passed and its unit tests 6 passed, in 1,777 s |
 | `make model` (`HN_MODEL_THREADS=2`) | the five home node runs and four rumur runs pass with no error and no deadlock, each on two threads and within five minutes: `protocol_line` (3 caches, 1 line, 3 open at once, 72,964 states, 6 s), `protocol_pair` (2 caches, 2 lines, 2 open, 324,993 states, 33 s), `protocol_three` (3 caches, 2 lines, 1 open, 2 queue entries, 1,127,695 states, 202 s) and `pipeline` (1 replay slot, 187,520 states, 75 s). Every protocol run has split acknowledgements, store at grant and the fence model on. `protocol_three` leaves out two or more transactions open at once, and `pipeline` a second core request in the replay queue. The home node figures are in `doc/hn/models.rst` |
 | `make formal` (each job run alone with `make formal-<job>`, at most three at once) | RTL of ee65a8f. "No message for a queued line" proved by k-induction at depth 6 (`queued_step`, 132 s, base case in `all_bmc`). Single ownership, dirty data once and the MSHR retire bound are not proved, only bounded at depth 27 from reset (`open_bmc`, abc bmc3, time-out at 3,600 s). The harness invariants and home rules are bounded at depth 25 from reset (`all_bmc`, every assertion and invariant, abc bmc3, time-out at 3,600 s), and the home rules alone at depth 18 (`home_bmc`, time-out at 540 s). Seven of the nine covers are reached, and the M grant to cache 1 and the memory write are not reached in 31 steps (`reach`, time-out at 3,600 s). `make formal-sim` passes ten seeds. The induction and pdr jobs of the four properties, `open_pdr`, `base_bmc` and the step jobs of the three open properties were not run |
 | bound SVA | each of the four properties runs as a bound assertion in `make test`, and each was seen failing on a broken copy of this release's RTL, listed in `doc/verification.rst` section 6 |
@@ -197,7 +197,7 @@ Other runs, each with its target:
 | `make eqy` | the planted control is found different; the earlier results for rows 24 and 26 were false passes of eqy's sat strategy and are withdrawn (the target now uses the sby strategy); row 26 differs in four of five builds |
 | `make gls` | reset and read tests passed on the layout netlist of this release's RTL, with the registered core grant (`make synth-layout` then `make gls`, 123,002 cells): read compares 32 beats of 8 lines, 8 requests and 8 CompAcks, no wrong beat; reset finds no unknown control output in 2,265 cycles and reads 18 registers right |
 | `make miter-plru` | mutant row 26 proved unobservable on `jl2_plru` alone by abc pdr at 4 sets of 4 ways, 8 of 8 and 16 of 4, under an assumption argued in `doc/verification.rst` and not proved; the 128-set layout size was undecided after 20 minutes at frame 133 |
-| `make mutants` | 81 deliberate test bugs. The whole table was run on the RTL of commit bbbed11 by `taskset -c 2-7 env MUTANT_JOBS=3 make mutants`, which passed with all 67 rows it ran as recorded, in 13,839 s of wall time from an empty compiler cache on six processors of a shared 8-core host. Rows 156 to 160 put the faults of the lost rows 3, 14, 39, 40 and 97 on the lines that now do their jobs. They and rows 92 and 141 were run on the same L2 RTL by `MUTANT_JOBS=2 dv/mutants/run.sh 156 157 158 159 160 92 141`, where 157 to 160 and 92 were killed and 156 survived, and row 141 by `dv/mutants/run.sh 141`, killed by the directed test `tiny/park_reissue_order`. On the RTL with the outputs held low in reset and the SC that waits behind an open MSHR (tree of 7c79bd8), `MUTANT_JOBS=2 dv/mutants/run.sh 141 156 157 158 159 160 92 26 47 41 27` ended as recorded (8 killed, 3 survived). `make mutants`, which now runs every row from one copy of the RTL that selects the row at run time, then ran the whole table on the same RTL (clean clone of 858e2a4 under `taskset -c 0,1`) and ended with every row as recorded, in 1,009 s of wall time and 1,702 s of processor time from an empty compiler cache. In all 69 are killed, 3 survive (26, 47 and 156, listed below), 1 is equivalent (153, proved by `make miter`) and 8 are lost and not run (3, 11, 14, 23, 24, 39, 40, 97). No line does the job of lost rows 11 and 23 any more, and row 153 carries the fault of row 24 |
+| `make mutants` | 81 deliberate test bugs. The whole table was run on the RTL of commit bbbed11 by `taskset -c 2-7 env MUTANT_JOBS=3 make mutants`, which passed with all 67 rows it ran as recorded, in 13,839 s of wall time from an empty compiler cache on six processors of a shared 8-core host. Rows 156 to 160 put the faults of the lost rows 3, 14, 39, 40 and 97 on the lines that now do their jobs. They and rows 92 and 141 were run on the same L2 RTL by `MUTANT_JOBS=2 dv/mutants/run.sh 156 157 158 159 160 92 141`, where 157 to 160 and 92 were killed and 156 survived, and row 141 by `dv/mutants/run.sh 141`, killed by the directed test `tiny/park_reissue_order`. On the RTL with the outputs held low in reset and the SC that waits behind an open MSHR (tree of 7c79bd8), `MUTANT_JOBS=2 dv/mutants/run.sh 141 156 157 158 159 160 92 26 47 41 27` ended as recorded (8 killed, 3 survived). `make mutants`, which now runs every row from one copy of the RTL that selects the row at run time, then ran the whole table on the same RTL (clean clone of 858e2a4 under `taskset -c 0,1`) and ended with every row as recorded, in 1,009 s of wall time and 1,702 s of processor time from an empty compiler cache. In all 69 are killed, 3 survive (26, 47 and 156, listed below), 1 is equivalent (153, proved by `make miter`) and 8 are lost and not run (3, 11, 14, 23, 24, 39, 40, 97). No line does the job of lost rows 11 and 23 any more, and row 153 carries the fault of row 24. `.ci/run` on a clean clone of 5ba99eb under `taskset -c 0,1`, with the outputs held low in reset and the checker a_reset_quiet, ran the whole table in 864 s with every row as recorded (69 killed, 3 survived, 1 equivalent and 8 lost, not run) |
 
 ## Known issues
 
@@ -323,14 +323,14 @@ Other runs, each with its target:
 - Small arrays of the small and formal builds (two rows) map to tiles under
   the flop limit of 384 bits, where flops would be smaller. Those builds
   are simulated and proved only.
-- `.ci/run` is estimated at about 44 minutes on an idle 2-core machine, well
-  over the aim of ten minutes. The estimate is the processor time of its
-  targets, each measured alone on a shared host (`make test` and
-  `make mutants` on a clean clone under `taskset -c 0,1`), spread over two
-  processors (`doc/verification.rst` section 10.3). The whole `.ci/run` with the mutant table has not been timed in one
-  piece. Compiling is most of the time: the ten L2 testbench builds of
-  `make test` take 2,002 s of processor time and the seven builds of the
-  mutant copy 1,362 s, against 141 s for all reference and mutant runs.
+- `.ci/run` takes about 45 minutes on two processors, well over the aim of
+  ten minutes. On a clean clone of 5ba99eb with an empty HOME under
+  `taskset -c 0,1`, with layout runs on the other processors of the host,
+  it passed in 2,674 s (lint 17 s, test 1,777 s, elab 16 s, mutants 864 s).
+  Compiling is most of the time: the ten L2 testbench builds of `make test`
+  take about 2,000 s of processor time and the seven builds of the mutant
+  copy about 1,360 s, against about 140 s for all reference and mutant
+  runs (`doc/verification.rst` section 10.3).
 
 ## Home node
 
