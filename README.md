@@ -155,6 +155,7 @@ against 2,778 ps, before placement.
 | default (256 KiB, 8 ways) | previous release (fbc8660) | 214,897 | 24,186 | 319 | | +551.6 ps | 0 |
 | default (256 KiB, 8 ways) | this release, before the registered core grant | 156,204 | 15,352 | 367 | 107,205.3 um2 | +523.5 ps | 0 |
 | default (256 KiB, 8 ways) | this release, before the outputs held low in reset | 156,515 | 15,357 | 367 | 107,284.9 um2 | +567.9 ps | 0 |
+| default (256 KiB, 8 ways) | this release (5ba99eb), tiles derated at WC | 156,045 | 15,357 | 367 | 107,287.8 um2 | +572.2 ps | 0 |
 
 The worst path of both builds is the combinational APB read from
 `s_apb_paddr` to `s_apb_prdata`.
