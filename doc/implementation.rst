@@ -218,6 +218,13 @@ macros) with +567.9 ps, both without negative slack. In both the worst path
 is still the APB read from ``s_apb_paddr`` to ``s_apb_prdata`` (depth 12),
 which passes no tile, so the derate leaves the worst slack unchanged.
 
+On the RTL of commit 5ba99eb, which holds every valid, credit and irq
+output low in reset and moves the SC decision of ``jl2_req_decide``, the
+layout build mapped to 122,744 cells (15,198 flops, 32,228.9 um2, 105
+macros) with +516.5 ps and the default build to 156,045 cells (15,357
+flops, 107,287.8 um2, 367 macros) with +572.2 ps, both without negative
+slack and with the same worst path.
+
 The layout figures are in section 7.
 
 6 Gate-level tests
