@@ -3180,12 +3180,12 @@ proves the three properties, now on the design without the clear.
 ---------------------
 
 ``make gls`` was run on the layout netlist that ``make synth-layout``
-wrote from this release's RTL, with the registered core grant (123,002
-cells, 15,198 flops, 32,264.5 um2), and both tests passed. The read test
-compared 32 beats of 8 lines with 8
-requests and 8 CompAcks and no wrong beat, and the reset test saw no
-unknown control output in 2,265 cycles and read 18 registers right. The
-earlier run, on the netlist of commit 5b38002 (122,873 cells, 15,193
+wrote from the RTL of commit 5ba99eb, which holds every valid, credit and
+irq output low in reset (122,744 cells, 15,198 flops, 32,228.9 um2), and
+both tests passed with the figures of the table below. The reset test saw
+no control output high or unknown in any reset cycle. The run before it,
+on the RTL with the registered core grant (123,002 cells), passed with the
+same figures. The earlier run, on the netlist of commit 5b38002 (122,873 cells, 15,193
 flops, 32,163.0 um2), ran the two tests side by side, each by
 ``make gls`` with its own ``GLS_TESTS`` and ``GLS_DIR``. Its results are
 listed below.
