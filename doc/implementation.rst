@@ -652,49 +652,39 @@ of +7.0 ps. ``jl2_data_ctrl`` and ``jl2_mshr`` have no routed figure.
 7.5 Results
 -----------
 
-The units were laid out again by ``make pnr-unit-<unit>`` with the generated
-budgets and the tile derate of section 3, two at a time with two threads
-each (``FLOW_CORES=2``), on a machine shared with other work, and each was
-read by ``syn/report.py pnr`` as it ended. ``jl2_inv_queue``,
-``jl2_tag_array`` and ``jl2_snoop`` were run on the RTL of commit 1ce8413
-with the budgets generated on it. The others were run on the RTL of commit
-c210f40, which changes ``jl2_fabric_if``, ``jl2_fabric_in``, ``jl2_core_if``,
-``jl2_regs`` and ``jl2_req_decide``, with the budgets generated again on it.
-At some ports of the first three units the two budget files differ by up to
-99 ps, so those three must be run again on the present file. The state of
-every unit is listed below.
+The units were laid out again by ``make pnr-unit-<unit>`` on the RTL and
+budgets of commit 12d4a9e, with the tile derate of section 3, three at a
+time with two threads each (``FLOW_CORES=2``), on a machine shared with
+other work, and each was read by ``syn/report.py pnr`` as it ended. The
+state of every unit is listed below.
 
 ============== ============================== ======================== ====================== ==================== ======
 Unit           State                          Setup WC / BC            Hold WC / BC           Core area            Cells
 ============== ============================== ======================== ====================== ==================== ======
 jl2_data_ctrl  not started
-jl2_mshr       detailed route unfinished
-jl2_snoop      routed, 0 DRC, setup missed    -0.8 ps / +276.9 ps      +40.3 ps / +6.3 ps     15,439.1 um2, 28.0%  18,818
-               at WC
-jl2_victim_buf not started
-jl2_fabric_if  routed, 0 DRC                  +81.7 ps / +210.3 ps     +28.2 ps / +31.2 ps    2,299.4 um2, 48.7%   9,086
-jl2_inv_queue  routed, 0 DRC                  +175.4 ps / +307.6 ps    +70.6 ps / +46.4 ps    1,056.8 um2, 44.9%   3,895
-jl2_regs       routed, 0 DRC                  +540.9 ps / +863.5 ps    +89.9 ps / +49.1 ps    208.6 um2, 48.6%     950
-jl2_tag_array  routed, 0 DRC                  +273.8 ps / +293.6 ps    +51.1 ps / +7.0 ps     8,507.8 um2, 21.7%   3,506
-jl2_req_pipe   not started
-jl2_core_if    detailed route unfinished
+jl2_mshr       routed, 0 DRC                  +11.9 ps / +117.9 ps     +13.9 ps / +0.7 ps     9,510.9 um2, 43.1%   24,404
+jl2_snoop      routed, 0 DRC                  +37.6 ps / +133.7 ps     +39.9 ps / +6.5 ps     15,439.1 um2, 28.0%  18,937
+jl2_victim_buf running, no result
+jl2_fabric_if  routed, 0 DRC                  +84.5 ps / +166.4 ps     +28.2 ps / +32.0 ps    2,299.4 um2, 48.7%   9,078
+jl2_inv_queue  routed, 0 DRC                  +38.3 ps / +142.9 ps     +69.1 ps / +45.4 ps    1,056.8 um2, 45.1%   3,899
+jl2_regs       routed, 0 DRC                  +485.9 ps / +622.2 ps    +89.8 ps / +49.1 ps    208.6 um2, 48.9%     950
+jl2_tag_array  routed, 0 DRC                  +38.9 ps / +132.7 ps     +52.2 ps / +8.8 ps     8,507.8 um2, 21.7%   3,432
+jl2_req_pipe   running, no result
+jl2_core_if    routed, 0 DRC                  +51.8 ps / +136.4 ps     +61.9 ps / +19.6 ps    6,365.6 um2, 43.5%   14,496
 ============== ============================== ======================== ====================== ==================== ======
 
-The routed units have 24, 0, 0, 0 and 6 macros and a WC power of 52.2 mW
-(``jl2_snoop``), 2.16 mW (``jl2_fabric_if``), 0.458 mW (``jl2_inv_queue``),
-0.062 mW (``jl2_regs``) and 12.5 mW (``jl2_tag_array``).
+The routed units have 12, 24, 0, 0, 0, 6 and 12 macros and a WC power of
+28.2 mW (``jl2_mshr``), 52.2 mW (``jl2_snoop``), 2.15 mW
+(``jl2_fabric_if``), 0.469 mW (``jl2_inv_queue``), 0.068 mW
+(``jl2_regs``), 12.5 mW (``jl2_tag_array``) and 28.0 mW (``jl2_core_if``).
 
-``jl2_snoop`` misses setup at WC by 0.8 ps on the path from
-``vb_valid_vec[2]`` to ``vb_snp_idx[0]``, which passes the unit without a
-flop from ``jl2_victim_buf`` back to ``jl2_victim_buf``. Its budgets leave
-it 525 ps between the two ports, where synthesis needed 377.6 ps. The whole
-path has +1,374 ps of slack at WC in the layout build with its units kept
-(``make synth-budgets``), so the miss comes from
-the split of section 7.3, which gives the middle unit of such a chain only
-the difference of the shares of its two ports. The worst paths of
-``jl2_fabric_if`` (``mshr_req_queued`` to ``mshr_req_sent``, through the
-unit) and of ``jl2_tag_array`` (a tile read to ``core_rd_row``) also end at
-a unit output. In ``jl2_tag_array`` the tile read is timed at the
+The worst setup path of ``jl2_mshr`` runs from the input ``ack_sent`` to
+the phase register of an entry, and of ``jl2_snoop``, ``jl2_core_if`` and
+``jl2_inv_queue`` from a flop to an output or from ``iq_apply_grant`` into
+the queue, so each ends at a port budget. The path from
+``vb_valid_vec[2]`` to ``vb_snp_idx[0]``, which passes ``jl2_snoop``
+without a flop, now has 582.5 ps between its two budgets and +216.9 ps of
+slack in the unit. In ``jl2_tag_array`` the tile read is timed at the
 derated 327 ps at both corners, which is why its BC setup slack is close to
 its WC one.
 
@@ -713,11 +703,12 @@ shared machine. Detailed route held 7.4 GB in ``jl2_mshr`` and passed
 layout runs together, sampled every minute, reached 21.2 GB.
 That run was stopped to keep the machine within its memory.
 
-In the runs of section 7.5 the flow took 3.1 min for ``jl2_regs``, 10.7 min
-for ``jl2_inv_queue``, 20.2 min for ``jl2_fabric_if``, 22.9 min for
-``jl2_tag_array`` and 44.7 min for ``jl2_snoop``, with peaks of 1.2 GB,
-2.0 GB, 3.1 GB, 3.2 GB and 7.9 GB (``jl2_snoop`` in detailed route). Two units run
-at a time, chosen so that two large detailed routes do not meet, and
+In the runs of section 7.5 the flow took 3.3 min for ``jl2_regs``, 12.1 min
+for ``jl2_inv_queue``, 23.5 min for ``jl2_fabric_if``, 24.2 min for
+``jl2_tag_array``, 34.4 min for ``jl2_core_if``, 44.9 min for ``jl2_snoop``
+and 73.4 min for ``jl2_mshr``, with peaks of 1.2 GB, 5.6 GB, 3.4 GB,
+3.2 GB, 5.2 GB, 7.9 GB and 7.9 GB. Three units run at a time, so that the
+large detailed routes stay within the memory of the machine, and
 ``jl2_data_ctrl`` runs last, alone.
 
 8 MSHR file area

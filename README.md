@@ -160,28 +160,26 @@ against 2,778 ps, before placement.
 The worst path of both builds is the combinational APB read from
 `s_apb_paddr` to `s_apb_prdata`.
 
-`make pnr` was run again unit by unit (`make pnr-unit-<unit>`, two units at
-a time with two threads each, on a machine shared with other work) with the
-generated unit port budgets and the tile derate, and each unit was read by
-`syn/report.py pnr` as it ended. `jl2_inv_queue`, `jl2_tag_array` and
-`jl2_snoop` ran on the RTL of 1ce8413 with the budgets generated on it, the
-others on the RTL of c210f40 with the budgets generated again. Five units
-are routed with no router DRC violation, and four of them meet setup and
-hold at WC and BC. `jl2_snoop` misses setup at WC by 0.8 ps. The others
-had not finished, so `make pnr-report` fails.
+`make pnr` was run again unit by unit (`make pnr-unit-<unit>`, three units
+at a time with two threads each, on a machine shared with other work) on the
+RTL and budgets of commit 12d4a9e, with the tile derate, and each unit was
+read by `syn/report.py pnr` as it ended. Seven units are routed with no
+router DRC violation and meet setup and hold at WC and BC. `jl2_victim_buf`
+and `jl2_req_pipe` were still running and `jl2_data_ctrl` had not been
+started when the results were taken, so `make pnr-report` fails.
 
 | Unit | State | Setup slack WC / BC | Hold slack WC / BC | Core area, utilization | Cells | Macros | Power WC |
 |---|---|---|---|---|---|---|---|
 | `jl2_data_ctrl` | not started | | | | | | |
-| `jl2_mshr` | detailed route unfinished | | | | | | |
-| `jl2_snoop` | routed, 0 DRC, setup missed at WC | -0.8 ps / +276.9 ps | +40.3 ps / +6.3 ps | 15,439.1 um2, 28.0% | 18,818 | 24 | 52.2 mW |
-| `jl2_victim_buf` | not started | | | | | | |
-| `jl2_fabric_if` | routed, 0 DRC | +81.7 ps / +210.3 ps | +28.2 ps / +31.2 ps | 2,299.4 um2, 48.7% | 9,086 | 0 | 2.16 mW |
-| `jl2_inv_queue` | routed, 0 DRC | +175.4 ps / +307.6 ps | +70.6 ps / +46.4 ps | 1,056.8 um2, 44.9% | 3,895 | 0 | 0.458 mW |
-| `jl2_regs` | routed, 0 DRC | +540.9 ps / +863.5 ps | +89.9 ps / +49.1 ps | 208.6 um2, 48.6% | 950 | 0 | 0.062 mW |
-| `jl2_tag_array` | routed, 0 DRC | +273.8 ps / +293.6 ps | +51.1 ps / +7.0 ps | 8,507.8 um2, 21.7% | 3,506 | 6 | 12.5 mW |
-| `jl2_req_pipe` | not started | | | | | | |
-| `jl2_core_if` | detailed route unfinished | | | | | | |
+| `jl2_mshr` | routed, 0 DRC | +11.9 ps / +117.9 ps | +13.9 ps / +0.7 ps | 9,510.9 um2, 43.1% | 24,404 | 12 | 28.2 mW |
+| `jl2_snoop` | routed, 0 DRC | +37.6 ps / +133.7 ps | +39.9 ps / +6.5 ps | 15,439.1 um2, 28.0% | 18,937 | 24 | 52.2 mW |
+| `jl2_victim_buf` | running, no result | | | | | | |
+| `jl2_fabric_if` | routed, 0 DRC | +84.5 ps / +166.4 ps | +28.2 ps / +32.0 ps | 2,299.4 um2, 48.7% | 9,078 | 0 | 2.15 mW |
+| `jl2_inv_queue` | routed, 0 DRC | +38.3 ps / +142.9 ps | +69.1 ps / +45.4 ps | 1,056.8 um2, 45.1% | 3,899 | 0 | 0.469 mW |
+| `jl2_regs` | routed, 0 DRC | +485.9 ps / +622.2 ps | +89.8 ps / +49.1 ps | 208.6 um2, 48.9% | 950 | 0 | 0.068 mW |
+| `jl2_tag_array` | routed, 0 DRC | +38.9 ps / +132.7 ps | +52.2 ps / +8.8 ps | 8,507.8 um2, 21.7% | 3,432 | 6 | 12.5 mW |
+| `jl2_req_pipe` | running, no result | | | | | | |
+| `jl2_core_if` | routed, 0 DRC | +51.8 ps / +136.4 ps | +61.9 ps / +19.6 ps | 6,365.6 um2, 43.5% | 14,496 | 12 | 28.0 mW |
 
 Other runs, each with its target:
 
@@ -202,18 +200,15 @@ Other runs, each with its target:
 
 ## Known issues
 
-- `make pnr` misses. `jl2_snoop` misses setup at WC by 0.8 ps on the path
-  from `vb_valid_vec[2]` to `vb_snp_idx[0]`, which runs from
-  `jl2_victim_buf` through `jl2_snoop` back to `jl2_victim_buf` without a
-  flop. The whole path has +1,374 ps at WC in the layout build with its units
-  kept, but the budget
-  split gives the middle unit of such a chain only the difference of the
-  shares of its two ports (525 ps here). `jl2_data_ctrl`, `jl2_mshr`,
-  `jl2_victim_buf`, `jl2_req_pipe` and `jl2_core_if` have no routed figure
-  yet. `jl2_inv_queue`, `jl2_tag_array` and `jl2_snoop` were laid out with
-  the budgets of 1ce8413, which differ from the present ones by up to 99 ps
-  at some ports, and must be run again. `jl2_data_ctrl` needed over 14 GB in
-  detailed route before and is run alone.
+- `make pnr` is not finished on this release's RTL and budgets. Seven
+  units meet timing at both corners with no DRC violation. `jl2_victim_buf`
+  and `jl2_req_pipe` had no result when the runs were stopped, and
+  `jl2_data_ctrl`, which needed over 14 GB in detailed route before and is
+  run alone, was not started. The unit results show the whole design meets
+  360 MHz only once every unit meets its budgets. A path that passes a unit
+  without a flop is budgeted from the worst arrival at each of its ports,
+  which is pessimistic where the worst path into the input is not the one
+  that reaches the output.
 - SymbiYosys proves one of the four properties on this release's RTL (no
   message for a queued line, k-induction at depth 6). Single ownership,
   dirty data once and the MSHR retire bound are only bounded, with no
