@@ -474,7 +474,9 @@ delay at WC from the input port. They were measured by the synthesis step of
 ``make pnr-unit-<unit>``, on the RTL of commit 5a065fd and, for
 ``jl2_req_pipe`` and ``jl2_core_if``, on that of commit ee65a8f, which
 registers the core grant and the response slot reservation of
-``jl2_req_pipe`` (``core_creq_grant``, ``core_rsp_reserve``).
+``jl2_req_pipe`` (``core_creq_grant``, ``core_rsp_reserve``). The paths from
+``rst_n`` to the valid, credit and irq outputs come from the runs of section
+7.5, on the RTL of commit 12d4a9e, which gates those outputs with ``rst_n``.
 
 ============== ======================== ============================================ ==========
 Unit           Output                   Inputs                                       Delay
@@ -522,6 +524,9 @@ jl2_snoop      ``vb_snp_valid``         ``vb_line_flat``, ``vb_state_flat``,    
                                         ``vb_valid_vec``, ``iq_line_flat``,
                                         ``tag_snp_rd_row``, ``iq_valid_vec``,
                                         ``vb_data_vld_vec``
+jl2_fabric_if  ``m_dat_valid``          ``rst_n``                                    195.9 ps
+jl2_fabric_if  ``m_req_valid``          ``rst_n``                                    195.9 ps
+jl2_fabric_if  ``m_rsp_valid``          ``rst_n``                                    195.9 ps
 jl2_fabric_if  ``mshr_ack_blocked``     ``mshr_ack_queued``, ``mshr_ack_valid``      66.3 ps
 jl2_fabric_if  ``mshr_ack_sent``        ``mshr_ack_valid``, ``mshr_ack_queued``,     113.0 ps
                                         ``snp_rsp_valid``
@@ -542,7 +547,11 @@ jl2_fabric_if  ``vb_req_blocked``       ``vb_req_line``, ``iq_line_flat``,      
 jl2_fabric_if  ``vb_req_sent``          ``vb_req_line``, ``iq_line_flat``,           425.9 ps
                                         ``iq_valid_vec``, ``mshr_req_valid``,
                                         ``vb_req_valid``, ``mshr_req_queued``
+jl2_fabric_if  ``s_dat_crd``            ``rst_n``                                    190.5 ps
+jl2_fabric_if  ``s_rsp_crd``            ``rst_n``                                    190.5 ps
+jl2_fabric_if  ``s_snp_crd``            ``rst_n``                                    190.5 ps
 jl2_inv_queue  ``iq_apply_urgent``      ``fence_wait``, ``msg_wait``                 115.4 ps
+jl2_regs       ``irq``                  ``rst_n``                                    96.1 ps
 jl2_regs       ``s_apb_prdata``         ``s_apb_paddr``, ``rst_n``,                  367.5 ps
                                         ``s_apb_penable``, ``s_apb_psel``,
                                         ``victim_busy``, ``mshr_busy``,
@@ -608,6 +617,7 @@ jl2_core_if    ``creq_valid``           ``s_core_req_wstrb``, ``s_core_req_size`
 jl2_core_if    ``creq_wdata``           ``s_core_req_wdata``                         88.0 ps
 jl2_core_if    ``creq_wstrb``           ``s_core_req_op``, ``s_core_req_addr``,      379.9 ps
                                         ``s_core_req_size``, ``s_core_req_wstrb``
+jl2_core_if    ``m_core_inv_valid``     ``rst_n``                                    142.4 ps
 jl2_core_if    ``s_core_req_ready``     ``rst_n``                                    85.7 ps
 jl2_core_if    ``s_core_rsp_valid``     ``rst_n``                                    132.9 ps
 ============== ======================== ============================================ ==========

@@ -313,9 +313,11 @@ Other runs, each with its target:
   holds a queued invalidation for the line and until a FENCE accepted in
   that window has responded. Without `+IQ_LOAD` no stale read is allowed
   in any run, so only the loaded-queue mode exercises the window.
-- `s_core_req_ready` and `s_core_rsp_valid` are gated by `rst_n` so that they
-  are low in the first reset cycle, because no synchronously reset register
-  is low in that cycle.
+- Every valid, ready, credit and irq output of both blocks is gated by
+  `rst_n` so that it is low in the first reset cycle, because no
+  synchronously reset register is low in that cycle. The gate makes a path
+  from the `rst_n` input to each of those outputs, listed among the unit
+  paths without a flop (`doc/implementation.rst` section 7.3).
 - Small arrays of the small and formal builds (two rows) map to tiles under
   the flop limit of 384 bits, where flops would be smaller. Those builds
   are simulated and proved only.
