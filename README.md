@@ -110,9 +110,10 @@ This is release 1.2. Every target below is the requirement's figure. The
 misses are listed under known issues.
 
 The performance figures below were measured by the tests of `make test`
-named in each row. The figures on one were measured on this release's tree,
-those on small and large on the branches of this release's unit changes
-before they were merged.
+named in each row, on the tree of 5ba99eb by `.ci/run`, whose RTL holds
+every valid, credit and irq output low in reset and lets an SC wait behind
+an open miss of its line. Each figure is the same as on the RTL before
+those changes.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
