@@ -971,10 +971,10 @@ placement. The results are listed below.
 ======= ======= ====== =========== ================ =========== ===================================
 Build   Cells   Flops  Macros      Area (µm²)       Worst slack Worst path
 ======= ======= ====== =========== ================ =========== ===================================
-default 123,534 13,995 16 SRAM, 24 62,196.8         264.6 ps    ``s_dat_src`` to ``m_axi_rready``
+default 124,511 13,995 16 SRAM, 24 62,222.5         249.3 ps    ``s_dat_src`` to ``m_axi_rready``
                        register
                        file
-layout  81,963  13,817 4 SRAM      17,704.4         470.6 ps    ``s_dat_src`` to ``m_axi_rready``
+layout  81,695  13,817 4 SRAM      17,595.2         521.7 ps    ``s_dat_line`` to ``m_axi_rready``
 ======= ======= ====== =========== ================ =========== ===================================
 
 13.2 Request pipeline

@@ -376,11 +376,11 @@ The home's figures below were measured on this release's RTL of
 
 | Run | Result |
 |---|---|
-| `make hn-tb` | 81 runs on four builds (default, small, middle, large): 81 passed, 0 failed. Each review row H1 to H12, each Murphi counterexample (P1 to P4) and each error type has its test, named in `doc/hn/design_review.rst`. Nine one-rule breaks of copies of the RTL were each failed by their own test at the ports (`doc/hn/verification.rst` section 6.3) |
+| `make hn-tb` | 84 runs on four builds (default, small, middle, large), run by `make test` of `.ci/run` on the tree of 5ba99eb: 84 passed, 0 failed. `reset_outputs_low` checks every valid, ready and credit output, `s_apb_pready` and `irq` in every reset cycle under traffic, the first included. Each review row H1 to H12, each Murphi counterexample (P1 to P4) and each error type has its test, named in `doc/hn/design_review.rst`. Nine one-rule breaks of copies of the RTL were each failed by their own test at the ports (`doc/hn/verification.rst` section 6.3) |
 | `make hn-unit` | `jl2_hn_req_q` and `jl2_hn_tracker` on seeds 1 to 3: 6 passed |
 | `make hn-model` | five rumur runs pass with no error and no deadlock, each within five minutes on two threads (909,830 to 1,928,048 states, `doc/hn/models.rst`) |
 | `make test` (build `hnsys`) | four caches over the RTL home: `rand_4c` (reset under traffic, about 1,750 loads checked per seed, back-invalidations, UpgradeGrants and WbAcks all seen) and `fence_mp` (2,000 iterations) on seeds 1 and 2, and eleven directed system tests, 15 passed |
-| `make hn-synth` | slow corner against 2,778 ps, before placement: default build 123,534 cells, 13,995 flops, 40 macros (16 SRAM, 24 register file), 62,196.8 um2, worst setup slack +264.6 ps; layout build (NCACHES=4, SF_ENTRIES=1024, SF_WAYS=4, TRACKERS=8) 81,963 cells, 13,817 flops, 4 SRAM macros, 17,704.4 um2, +470.6 ps. The worst path of both runs from `s_dat_src` to `m_axi_rready` |
+| `make hn-synth` | slow corner against 2,778 ps, before placement, on the RTL of 5ba99eb with every valid, credit and irq output held low in reset: default build 124,511 cells, 13,995 flops, 40 macros (16 SRAM, 24 register file), 62,222.5 um2, worst setup slack +249.3 ps; layout build (NCACHES=4, SF_ENTRIES=1024, SF_WAYS=4, TRACKERS=8) 81,695 cells, 13,817 flops, 4 SRAM macros, 17,595.2 um2, +521.7 ps, both with TNS 0. The worst path of both runs from the `s_dat` inputs to `m_axi_rready`. Before the reset gate: 123,534 cells, +264.6 ps and 81,963 cells, +470.6 ps |
 
 The cycle budgets of the home were measured by `make hn-tb` (list
 `dv/hn/tests/budget.list`, default build).
