@@ -674,12 +674,12 @@ Unit           State                          Setup WC / BC            Hold WC /
 jl2_data_ctrl  not started
 jl2_mshr       routed, 0 DRC                  +11.9 ps / +117.9 ps     +13.9 ps / +0.7 ps     9,510.9 um2, 43.1%   24,404
 jl2_snoop      routed, 0 DRC                  +37.6 ps / +133.7 ps     +39.9 ps / +6.5 ps     15,439.1 um2, 28.0%  18,937
-jl2_victim_buf running, no result
+jl2_victim_buf detailed route unfinished
 jl2_fabric_if  routed, 0 DRC                  +84.5 ps / +166.4 ps     +28.2 ps / +32.0 ps    2,299.4 um2, 48.7%   9,078
 jl2_inv_queue  routed, 0 DRC                  +38.3 ps / +142.9 ps     +69.1 ps / +45.4 ps    1,056.8 um2, 45.1%   3,899
 jl2_regs       routed, 0 DRC                  +485.9 ps / +622.2 ps    +89.8 ps / +49.1 ps    208.6 um2, 48.9%     950
 jl2_tag_array  routed, 0 DRC                  +38.9 ps / +132.7 ps     +52.2 ps / +8.8 ps     8,507.8 um2, 21.7%   3,432
-jl2_req_pipe   running, no result
+jl2_req_pipe   global route unfinished
 jl2_core_if    routed, 0 DRC                  +51.8 ps / +136.4 ps     +61.9 ps / +19.6 ps    6,365.6 um2, 43.5%   14,496
 ============== ============================== ======================== ====================== ==================== ======
 

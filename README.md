@@ -166,20 +166,21 @@ at a time with two threads each, on a machine shared with other work) on the
 RTL and budgets of commit 12d4a9e, with the tile derate, and each unit was
 read by `syn/report.py pnr` as it ended. Seven units are routed with no
 router DRC violation and meet setup and hold at WC and BC. `jl2_victim_buf`
-and `jl2_req_pipe` were still running and `jl2_data_ctrl` had not been
-started when the results were taken, so `make pnr-report` fails.
+(in detailed route) and `jl2_req_pipe` (in global route) were stopped
+unfinished and `jl2_data_ctrl` was not started, so `make pnr-report`
+fails.
 
 | Unit | State | Setup slack WC / BC | Hold slack WC / BC | Core area, utilization | Cells | Macros | Power WC |
 |---|---|---|---|---|---|---|---|
 | `jl2_data_ctrl` | not started | | | | | | |
 | `jl2_mshr` | routed, 0 DRC | +11.9 ps / +117.9 ps | +13.9 ps / +0.7 ps | 9,510.9 um2, 43.1% | 24,404 | 12 | 28.2 mW |
 | `jl2_snoop` | routed, 0 DRC | +37.6 ps / +133.7 ps | +39.9 ps / +6.5 ps | 15,439.1 um2, 28.0% | 18,937 | 24 | 52.2 mW |
-| `jl2_victim_buf` | running, no result | | | | | | |
+| `jl2_victim_buf` | detailed route unfinished | | | | | | |
 | `jl2_fabric_if` | routed, 0 DRC | +84.5 ps / +166.4 ps | +28.2 ps / +32.0 ps | 2,299.4 um2, 48.7% | 9,078 | 0 | 2.15 mW |
 | `jl2_inv_queue` | routed, 0 DRC | +38.3 ps / +142.9 ps | +69.1 ps / +45.4 ps | 1,056.8 um2, 45.1% | 3,899 | 0 | 0.469 mW |
 | `jl2_regs` | routed, 0 DRC | +485.9 ps / +622.2 ps | +89.8 ps / +49.1 ps | 208.6 um2, 48.9% | 950 | 0 | 0.068 mW |
 | `jl2_tag_array` | routed, 0 DRC | +38.9 ps / +132.7 ps | +52.2 ps / +8.8 ps | 8,507.8 um2, 21.7% | 3,432 | 6 | 12.5 mW |
-| `jl2_req_pipe` | running, no result | | | | | | |
+| `jl2_req_pipe` | global route unfinished | | | | | | |
 | `jl2_core_if` | routed, 0 DRC | +51.8 ps / +136.4 ps | +61.9 ps / +19.6 ps | 6,365.6 um2, 43.5% | 14,496 | 12 | 28.0 mW |
 
 Other runs, each with its target:
@@ -203,7 +204,7 @@ Other runs, each with its target:
 
 - `make pnr` is not finished on this release's RTL and budgets. Seven
   units meet timing at both corners with no DRC violation. `jl2_victim_buf`
-  and `jl2_req_pipe` had no result when the runs were stopped, and
+  and `jl2_req_pipe` were stopped in detailed and global route, and
   `jl2_data_ctrl`, which needed over 14 GB in detailed route before and is
   run alone, was not started. The unit results show the whole design meets
   360 MHz only once every unit meets its budgets. A path that passes a unit
