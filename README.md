@@ -197,7 +197,7 @@ Other runs, each with its target:
 | `make regress` (rand, maint and fence lists) | RTL of bbbed11, run on the 38 runs left unfinished on 75c7e38 (`REGRESS_LIST`, `REGRESS_JOBS=3`): the nine `+IQ_LOAD` runs of iq1, sets4k and sets64 passed, 0 failed. The other 29 of them (21 fence runs at 10,000 iterations, the `+IQ_LOAD` runs of two and tiny) were not run, because their builds and runs did not fit in the time on the shared host. A later run on 7835e48 (same L2 RTL) gave its processors to `make coverage` and did not run them either. Of the other 144 runs, the 30 `rand_long` runs of iq1 (101 to 105), sets4k (101 to 120) and sets64 (101 to 105) passed, 0 failed, and the remaining 114 were not run on this RTL. On the RTL of 75c7e38 those 144 all passed, and in the previous release 117 runs passed (f87da75, fence list not run). See `doc/verification.rst` section 11.4 |
 | `make eqy` | the planted control is found different; the earlier results for rows 24 and 26 were false passes of eqy's sat strategy and are withdrawn (the target now uses the sby strategy); row 26 differs in four of five builds |
 | `make gls` | reset and read tests passed on the layout netlist of this release's RTL, with the registered core grant (`make synth-layout` then `make gls`, 123,002 cells): read compares 32 beats of 8 lines, 8 requests and 8 CompAcks, no wrong beat; reset finds no unknown control output in 2,265 cycles and reads 18 registers right |
-| `make miter-plru` | mutant row 26 proved unobservable on `jl2_plru` alone by abc pdr at 4 sets of 4 ways, 8 of 8 and 16 of 4, under an assumption argued in `doc/verification.rst` and not proved; the 128-set layout size was undecided after 20 minutes at frame 133 |
+| `make miter-plru` | mutant row 26 proved unobservable on `jl2_plru` alone by abc pdr at 4 sets of 4 ways, 8 of 8 and 16 of 4, under an assumption argued in `doc/verification.rst` and not proved; the 128-set layout size was undecided after 20 minutes at frame 133, and again after 8,402 s (`MITER_TIMEOUT=8400 dv/formal/miter/plru.sh 128:4`, abc pdr time-out, its control failing as expected) |
 | `make mutants` | 81 deliberate test bugs. The whole table was run on the RTL of commit bbbed11 by `taskset -c 2-7 env MUTANT_JOBS=3 make mutants`, which passed with all 67 rows it ran as recorded, in 13,839 s of wall time from an empty compiler cache on six processors of a shared 8-core host. Rows 156 to 160 put the faults of the lost rows 3, 14, 39, 40 and 97 on the lines that now do their jobs. They and rows 92 and 141 were run on the same L2 RTL by `MUTANT_JOBS=2 dv/mutants/run.sh 156 157 158 159 160 92 141`, where 157 to 160 and 92 were killed and 156 survived, and row 141 by `dv/mutants/run.sh 141`, killed by the directed test `tiny/park_reissue_order`. On the RTL with the outputs held low in reset and the SC that waits behind an open MSHR (tree of 7c79bd8), `MUTANT_JOBS=2 dv/mutants/run.sh 141 156 157 158 159 160 92 26 47 41 27` ended as recorded (8 killed, 3 survived). `make mutants`, which now runs every row from one copy of the RTL that selects the row at run time, then ran the whole table on the same RTL (clean clone of 858e2a4 under `taskset -c 0,1`) and ended with every row as recorded, in 1,009 s of wall time and 1,702 s of processor time from an empty compiler cache. In all 69 are killed, 3 survive (26, 47 and 156, listed below), 1 is equivalent (153, proved by `make miter`) and 8 are lost and not run (3, 11, 14, 23, 24, 39, 40, 97). No line does the job of lost rows 11 and 23 any more, and row 153 carries the fault of row 24. `.ci/run` on a clean clone of 5ba99eb under `taskset -c 0,1`, with the outputs held low in reset and the checker a_reset_quiet, ran the whole table in 864 s with every row as recorded (69 killed, 3 survived, 1 equivalent and 8 lost, not run) |
 
 ## Known issues
