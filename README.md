@@ -82,7 +82,7 @@ line per row of its table and a count line of its own.
 | `make synth` | OpenROAD flow synthesis and OpenSTA timing at the slow corner, default and layout builds (`make synth-paths` groups the worst paths by unit, `make tile-paths` lists the register-file tile paths with and without their slow-corner derate, `make synth-unit-<unit>` synthesizes one unit of the layout build alone) | outside CI |
 | `make synth-budgets` | Synthesizes the layout build with its units kept, times the nets between units and writes the unit port budgets `syn/jl2_unit_budgets.sdc` | outside CI |
 | `make pnr` | Placement and routing of the 32 KiB, 4-way build unit by unit: each of the ten units instanced by `jl2_top` laid out as a design of its own (see below); `make pnr-report` prints the figures of every unit | outside CI |
-| `make gls` | reset and read tests passed on the layout netlist of the RTL of 5ba99eb, with every valid, credit and irq output held low in reset (`make synth-layout` then `make gls`, 122,744 cells): read compares 32 beats of 8 lines, 8 requests and 8 CompAcks, no wrong beat; reset finds no control output high or unknown in any reset cycle, no unknown control output in 2,265 cycles, and reads 18 registers right |
+| `make gls` | Reset and read tests of the synthesized layout netlist from unknown state in Icarus | outside CI |
 
 `make pnr` lays out the 32 KiB, 4-way build (CAPACITY=32768, WAYS=4, every
 other parameter at its default) unit by unit. At about 123,000 cells the
@@ -95,25 +95,24 @@ routing layer of the platform and its own core size (`syn/jl2_<unit>/config.mk`,
 which includes `syn/config.mk`). Every unit reads the one SDC
 (`syn/jl2_top.sdc`). At every port between two units it takes the maximum
 delay from `syn/jl2_unit_budgets.sdc`, which `make synth-budgets` generates
-from the slow-corner timing of the layout build with its units kept: the
-output delay of the driving unit and the input delay of every unit it
-drives add up to one cycle, so the two unit runs of a boundary together
-check the whole path across it. Ports of `jl2_top` keep fixed budgets of
-833 ps. The register-file tiles have typical Liberty views only, and the
-SDC scales their late delays and setup checks by 1.5 for the slow corner.
-Paths between units are also timed whole by `make synth` of the full top. `doc/implementation.rst` section 7 describes the flow and
+so that the output delay of the driving unit and the input delay of every
+unit it drives add up to one cycle. The two unit runs of a boundary
+therefore together check the whole path across it. Ports of `jl2_top` keep
+fixed budgets of 833 ps. The register-file tiles have typical Liberty views
+only, and the SDC scales their late delays and setup checks by 1.5 for the
+slow corner. Paths between units are also timed whole by `make synth` of
+the full top. `doc/implementation.rst` section 7 describes the flow and
 lists the paths that run from a unit input to a unit output without a flop.
 
 ## Measured results
 
-This is release 1.2. Every target below is the requirement's figure. The
-misses are listed under known issues.
+This is release 1.2, whose L2 and home RTL is that of commit 5ba99eb.
+Every target below is the requirement's figure. The misses are listed
+under known issues. A result measured on an older RTL names that RTL and
+says that it was not run again on this release's.
 
 The performance figures below were measured by the tests of `make test`
-named in each row, on the tree of 5ba99eb by `.ci/run`, whose RTL holds
-every valid, credit and irq output low in reset and lets an SC wait behind
-an open miss of its line. Each figure is the same as on the RTL before
-those changes.
+named in each row, run by `.ci/run` on the tree of 5ba99eb.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
@@ -125,10 +124,14 @@ those changes.
 | The same, Upgrade grants and fills released together under a snoop burst | at most 20 cycles | 9 (32 MSHRs, 320 snoops, 128 installs) | `snoop_bound +UPGRADE_STORM` on large |
 
 The line and beat buffers of the victim buffer, the snoop engine and the
-core response queue are register-file tiles in this release, and
-`jl2_mshr` and `jl2_req_pipe` were cut down. Each unit of the layout build
+core response queue are register-file tiles. Each unit of the layout build
 (CAPACITY=32768, WAYS=4, every other parameter at its default) was
-synthesized alone by `make synth-unit-<unit>`, with the figures below.
+synthesized alone by `make synth-unit-<unit>` on the RTL of release 1.1,
+with the figures below. `jl2_req_pipe` and `jl2_core_if` differ in this
+release's RTL and were not synthesized alone on it. The cells before are
+those of the RTL of commit d7e4256 for `jl2_req_pipe`, `jl2_mshr` and
+`jl2_victim_buf`, and of release 1.0 for the others, and
+`doc/implementation.rst` sections 8 to 10 describe the changes.
 
 | Unit | Cells before | Cells after | Flops after | Macros after |
 |---|---|---|---|---|
@@ -139,24 +142,20 @@ synthesized alone by `make synth-unit-<unit>`, with the figures below.
 | `jl2_core_if` | 17,074 | 9,586 | 1,325 | 12 |
 | `jl2_data_ctrl` | 30,400 | unchanged | | 32 |
 
-The "before" counts of `jl2_req_pipe`, `jl2_mshr` and `jl2_victim_buf` were
-measured on the RTL before the change (commit d7e4256), the others are the
-figures of the previous release. The 68,423 cells of `jl2_mshr` given
-earlier were measured while its fill buffer was still in flops.
-
 The timing figures were measured by `make synth` at the slow corner (WC)
-against 2,778 ps, before placement.
+against 2,778 ps, before placement. The rows of 5ba99eb are this release's
+RTL, and the others are kept for comparison.
 
 | Build | RTL | Cells | Flops | Macros | Area | Worst setup slack | TNS |
 |---|---|---|---|---|---|---|---|
-| layout (32 KiB, 4 ways) | previous release | 181,546 | 24,020 | 57 | | +505.7 ps | 0 |
-| layout (32 KiB, 4 ways) | this release, before the registered core grant | 122,873 | 15,193 | 105 | 32,163.0 um2 | +512.3 ps | 0 |
-| layout (32 KiB, 4 ways) | this release, before the outputs held low in reset | 123,002 | 15,198 | 105 | 32,264.5 um2 | +550.4 ps | 0 |
-| layout (32 KiB, 4 ways) | this release (5ba99eb), tiles derated at WC | 122,744 | 15,198 | 105 | 32,228.9 um2 | +516.5 ps | 0 |
-| default (256 KiB, 8 ways) | previous release (fbc8660) | 214,897 | 24,186 | 319 | | +551.6 ps | 0 |
-| default (256 KiB, 8 ways) | this release, before the registered core grant | 156,204 | 15,352 | 367 | 107,205.3 um2 | +523.5 ps | 0 |
-| default (256 KiB, 8 ways) | this release, before the outputs held low in reset | 156,515 | 15,357 | 367 | 107,284.9 um2 | +567.9 ps | 0 |
-| default (256 KiB, 8 ways) | this release (5ba99eb), tiles derated at WC | 156,045 | 15,357 | 367 | 107,287.8 um2 | +572.2 ps | 0 |
+| layout (32 KiB, 4 ways) | 5ba99eb, tiles derated at WC | 122,744 | 15,198 | 105 | 32,228.9 um2 | +516.5 ps | 0 |
+| layout (32 KiB, 4 ways) | 1ce8413, tiles derated at WC | 123,002 | 15,198 | 105 | 32,264.5 um2 | +550.4 ps | 0 |
+| layout (32 KiB, 4 ways) | 5b38002 | 122,873 | 15,193 | 105 | 32,163.0 um2 | +512.3 ps | 0 |
+| layout (32 KiB, 4 ways) | c4caed6 | 181,546 | 24,020 | 57 | | +505.7 ps | 0 |
+| default (256 KiB, 8 ways) | 5ba99eb, tiles derated at WC | 156,045 | 15,357 | 367 | 107,287.8 um2 | +572.2 ps | 0 |
+| default (256 KiB, 8 ways) | 1ce8413, tiles derated at WC | 156,515 | 15,357 | 367 | 107,284.9 um2 | +567.9 ps | 0 |
+| default (256 KiB, 8 ways) | 5b38002 | 156,204 | 15,352 | 367 | 107,205.3 um2 | +523.5 ps | 0 |
+| default (256 KiB, 8 ways) | fbc8660 | 214,897 | 24,186 | 319 | | +551.6 ps | 0 |
 
 The worst path of both builds is the combinational APB read from
 `s_apb_paddr` to `s_apb_prdata`.
@@ -189,16 +188,16 @@ Other runs, each with its target:
 |---|---|
 | `make test` | 344 runs on the tree of 5ba99eb, run by `.ci/run` on a clean clone under `taskset -c 0,1`: 343 passed, 1 failed (`tiny/rand_2c +IQ_LOAD`, listed). The L2's ten builds gave 253 passed and the listed failure, among them the 15 system runs of `hnsys`, the home's testbench 84 passed and its unit tests 6 passed, in 1,777 s |
 | `make model` (`HN_MODEL_THREADS=2`) | the five home node runs and four rumur runs pass with no error and no deadlock, each on two threads and within five minutes: `protocol_line` (3 caches, 1 line, 3 open at once, 72,964 states, 6 s), `protocol_pair` (2 caches, 2 lines, 2 open, 324,993 states, 33 s), `protocol_three` (3 caches, 2 lines, 1 open, 2 queue entries, 1,127,695 states, 202 s) and `pipeline` (1 replay slot, 187,520 states, 75 s). Every protocol run has split acknowledgements, store at grant and the fence model on. `protocol_three` leaves out two or more transactions open at once, and `pipeline` a second core request in the replay queue. The home node figures are in `doc/hn/models.rst` |
-| `make formal` (each job run alone with `make formal-<job>`, at most three at once) | RTL of ee65a8f. "No message for a queued line" proved by k-induction at depth 6 (`queued_step`, 132 s, base case in `all_bmc`). Single ownership, dirty data once and the MSHR retire bound are not proved, only bounded at depth 27 from reset (`open_bmc`, abc bmc3, time-out at 3,600 s). The harness invariants and home rules are bounded at depth 25 from reset (`all_bmc`, every assertion and invariant, abc bmc3, time-out at 3,600 s), and the home rules alone at depth 18 (`home_bmc`, time-out at 540 s). Seven of the nine covers are reached, and the M grant to cache 1 and the memory write are not reached in 31 steps (`reach`, time-out at 3,600 s). `make formal-sim` passes ten seeds. The induction and pdr jobs of the four properties, `open_pdr`, `base_bmc` and the step jobs of the three open properties were not run |
-| bound SVA | each of the four properties runs as a bound assertion in `make test`, and each was seen failing on a broken copy of this release's RTL, listed in `doc/verification.rst` section 6 |
-| `make formal-book` | the MSHR book invariant of `jl2_req_book` passes k-induction (depth 12) and abc pdr |
-| `make miter` | mutant row 153 proved by reset convergence on this release's RTL, with the outputs held low in reset (all 1,361 registers equal two cycles after reset, 827 s of solver time, `dv/formal/miter/run.sh 153` on the tree of f7985b6), formal build only, and its control line told apart. Row 153 carries the fault of row 24, whose line the registered core grant removed. The target now reads the sources with FORMAL defined, which it needs since the register-file model fills its rows at power-up |
-| `make coverage` (one, two, four, small, tiny, iq1; `COV_CONFIGS`) | L2 RTL of ee65a8f, with one, two and four run on the tree of bbbed11 and small, tiny and iq1 on that of 7835e48: 99.0% of RTL lines (2,263 of 2,287), 98.2% of branches (886 of 902), 127 of 132 covergroup bins, from the data of `make coverage COV_CONFIGS=<build>` for each build merged by `verilator_coverage` and `dv/coverage/report.py --target 90`. Each build alone reached 95.6% to 97.2% of lines and 92.5% to 94.5% of branches. 195 of 196 runs passed, and the other is the listed known failure `tiny/rand_2c +IQ_LOAD`. In builds with two or more caches every covergroup sample reads the variables of cache 0 (Verilator 5.052), so only the 96 of 132 bins of build one are sound. The coverage builds large, sets64 and sets4k were not compiled in the time of the run and were not measured, and hnsys (home node system test) is left out. The cover properties c_hold, c_hold_push and c_both_beats_merge were not reached. `err_upg_lost` raises and checks UPG_LOST, and it fails on a copy whose `jl2_mshr_entry.v` line 302 ignores the lost flag. Commands, reasons and exclusions in `doc/verification.rst` section 11.2. Previous figures on one, two, small and tiny (RTL of 81c274e): 98.9%, 98.2%, 127 of 132 |
-| `make regress` (rand, maint and fence lists) | RTL of bbbed11, run on the 38 runs left unfinished on 75c7e38 (`REGRESS_LIST`, `REGRESS_JOBS=3`): the nine `+IQ_LOAD` runs of iq1, sets4k and sets64 passed, 0 failed. The other 29 of them (21 fence runs at 10,000 iterations, the `+IQ_LOAD` runs of two and tiny) were not run, because their builds and runs did not fit in the time on the shared host. A later run on 7835e48 (same L2 RTL) gave its processors to `make coverage` and did not run them either. Of the other 144 runs, the 30 `rand_long` runs of iq1 (101 to 105), sets4k (101 to 120) and sets64 (101 to 105) passed, 0 failed, and the remaining 114 were not run on this RTL. On the RTL of 75c7e38 those 144 all passed, and in the previous release 117 runs passed (f87da75, fence list not run). See `doc/verification.rst` section 11.4 |
-| `make eqy` | the planted control is found different; the earlier results for rows 24 and 26 were false passes of eqy's sat strategy and are withdrawn (the target now uses the sby strategy); row 26 differs in four of five builds |
-| `make gls` | reset and read tests passed on the layout netlist of this release's RTL, with the registered core grant (`make synth-layout` then `make gls`, 123,002 cells): read compares 32 beats of 8 lines, 8 requests and 8 CompAcks, no wrong beat; reset finds no unknown control output in 2,265 cycles and reads 18 registers right |
-| `make miter-plru` | mutant row 26 proved unobservable on `jl2_plru` alone by abc pdr at 4 sets of 4 ways, 8 of 8 and 16 of 4, under an assumption argued in `doc/verification.rst` and not proved; the 128-set layout size was undecided after 20 minutes at frame 133, and again after 8,402 s (`MITER_TIMEOUT=8400 dv/formal/miter/plru.sh 128:4`, abc pdr time-out, its control failing as expected) |
-| `make mutants` | 81 deliberate test bugs. The whole table was run on the RTL of commit bbbed11 by `taskset -c 2-7 env MUTANT_JOBS=3 make mutants`, which passed with all 67 rows it ran as recorded, in 13,839 s of wall time from an empty compiler cache on six processors of a shared 8-core host. Rows 156 to 160 put the faults of the lost rows 3, 14, 39, 40 and 97 on the lines that now do their jobs. They and rows 92 and 141 were run on the same L2 RTL by `MUTANT_JOBS=2 dv/mutants/run.sh 156 157 158 159 160 92 141`, where 157 to 160 and 92 were killed and 156 survived, and row 141 by `dv/mutants/run.sh 141`, killed by the directed test `tiny/park_reissue_order`. On the RTL with the outputs held low in reset and the SC that waits behind an open MSHR (tree of 7c79bd8), `MUTANT_JOBS=2 dv/mutants/run.sh 141 156 157 158 159 160 92 26 47 41 27` ended as recorded (8 killed, 3 survived). `make mutants`, which now runs every row from one copy of the RTL that selects the row at run time, then ran the whole table on the same RTL (clean clone of 858e2a4 under `taskset -c 0,1`) and ended with every row as recorded, in 1,009 s of wall time and 1,702 s of processor time from an empty compiler cache. In all 69 are killed, 3 survive (26, 47 and 156, listed below), 1 is equivalent (153, proved by `make miter`) and 8 are lost and not run (3, 11, 14, 23, 24, 39, 40, 97). No line does the job of lost rows 11 and 23 any more, and row 153 carries the fault of row 24. `.ci/run` on a clean clone of 5ba99eb under `taskset -c 0,1`, with the outputs held low in reset and the checker a_reset_quiet, ran the whole table in 864 s with every row as recorded (69 killed, 3 survived, 1 equivalent and 8 lost, not run) |
+| `make formal` (each job run alone with `make formal-<job>`, at most three at once) | RTL of ee65a8f, not run on this release's RTL. "No message for a queued line" proved by k-induction at depth 6 (`queued_step`, 132 s, base case in `all_bmc`). Single ownership, dirty data once and the MSHR retire bound are not proved, only bounded at depth 27 from reset (`open_bmc`, abc bmc3, time-out at 3,600 s). The harness invariants and home rules are bounded at depth 25 from reset (`all_bmc`, every assertion and invariant, abc bmc3, time-out at 3,600 s), and the home rules alone at depth 18 (`home_bmc`, time-out at 540 s). Seven of the nine covers are reached, and the M grant to cache 1 and the memory write are not reached in 31 steps (`reach`, time-out at 3,600 s). `make formal-sim` passes ten seeds. The induction and pdr jobs of the four properties, `open_pdr`, `base_bmc` and the step jobs of the three open properties were not run |
+| bound SVA | each of the four properties runs as a bound assertion in `make test`, and each was seen failing on a broken copy of the RTL of 63a90af, listed in `doc/verification.rst` section 6. The broken copies were not made again on this release's RTL |
+| `make formal-book` | RTL of b020188, not run on this release's RTL: the MSHR book invariant of `jl2_req_book` passes k-induction (depth 12) and abc pdr |
+| `make miter` | mutant row 153 proved by reset convergence on the tree of f7985b6, which has this release's RTL (all 1,361 registers equal two cycles after reset, 827 s of solver time, `dv/formal/miter/run.sh 153`), formal build only, and its control line told apart. Row 153 carries the fault of lost row 24 |
+| `make coverage` (one, two, four, small, tiny, iq1; `COV_CONFIGS`) | L2 RTL of ee65a8f, not run on this release's RTL, with one, two and four run on the tree of bbbed11 and small, tiny and iq1 on that of 7835e48: 99.0% of RTL lines (2,263 of 2,287), 98.2% of branches (886 of 902), 127 of 132 covergroup bins, from the data of `make coverage COV_CONFIGS=<build>` for each build merged by `verilator_coverage` and `dv/coverage/report.py --target 90`. Each build alone reached 95.6% to 97.2% of lines and 92.5% to 94.5% of branches. 195 of 196 runs passed, and the other is the listed known failure `tiny/rand_2c +IQ_LOAD`. The system build hnsys is left out, and the builds not measured and the bins not reached are listed under known issues. `err_upg_lost` raises and checks UPG_LOST, and it fails on a copy whose `jl2_mshr_entry.v` line 302 ignores the lost flag. Commands, reasons and exclusions in `doc/verification.rst` section 11.2 |
+| `make regress` (rand, maint and fence lists) | RTL of bbbed11, not run on this release's RTL. Of the 38 runs left without a result on 75c7e38 (`REGRESS_LIST`, `REGRESS_JOBS=3`), the nine `+IQ_LOAD` runs of iq1, sets4k and sets64 passed, 0 failed, and the other 29 (21 fence runs at 10,000 iterations, the `+IQ_LOAD` runs of two and tiny) were not run, because their builds and runs did not fit in the time on the shared host. Of the other 144 runs, the 30 `rand_long` runs of iq1 (101 to 105), sets4k (101 to 120) and sets64 (101 to 105) passed, 0 failed, and the remaining 114 were not run on this RTL. On the RTL of 75c7e38 those 144 all passed. See `doc/verification.rst` section 11.4 |
+| `make eqy` | tree of 26c902f, not run on this release's RTL: the planted control is found different, and row 26 differs in four of five builds (`dv/formal/eqy/run.sh 26`). `dv/formal/eqy/rows.list` holds no row. The target uses eqy's sby strategy, because the sat strategy passes every partition that holds a register (`doc/verification.rst` section 11.5) |
+| `make gls` | reset and read tests passed on the layout netlist of the RTL of 5ba99eb (`make synth-layout` then `make gls`, 122,744 cells). The read test compares 32 beats of 8 lines, 8 requests and 8 CompAcks, with no wrong beat. The reset test finds no control output high or unknown in any reset cycle and no unknown control output in 2,265 cycles, and reads 18 registers right |
+| `make miter-plru` | mutant row 26 proved unobservable on `jl2_plru` alone by abc pdr at 4 sets of 4 ways, 8 of 8 and 16 of 4, under an assumption argued in `doc/verification.rst` and not proved. The 128-set layout size was undecided at the abc pdr time-out after 8,402 s (`MITER_TIMEOUT=8400 dv/formal/miter/plru.sh 128:4`), its control failing as expected |
+| `make mutants` | 81 deliberate test bugs. `.ci/run` on a clean clone of 5ba99eb under `taskset -c 0,1` ran the whole table in 864 s with every row as recorded: 69 killed, 3 survived (26, 47 and 156, listed below), 1 equivalent (153, proved by `make miter`) and 8 lost and not run (3, 11, 14, 23, 24, 39, 40, 97). No line does the job of lost rows 11 and 23, row 153 carries the fault of row 24, and rows 156 to 160 put the faults of lost rows 3, 14, 39, 40 and 97 on the lines that do their jobs. Row 141 is killed by the directed test `tiny/park_reissue_order`. On a clean clone of 858e2a4, which has this release's RTL, `make mutants` under `taskset -c 0,1` took 1,009 s of wall time and 1,702 s of processor time from an empty compiler cache. The earlier runs are listed in `doc/verification.rst` section 11.5 |
 
 ## Known issues
 
@@ -211,21 +210,21 @@ Other runs, each with its target:
   without a flop is budgeted from the worst arrival at each of its ports,
   which is pessimistic where the worst path into the input is not the one
   that reaches the output.
-- SymbiYosys proves one of the four properties on this release's RTL (no
-  message for a queued line, k-induction at depth 6). Single ownership,
-  dirty data once and the MSHR retire bound are only bounded, with no
-  failure to depth 27 from reset, and `make formal` fails. Their
-  induction was not attempted again, because the invariants it lacks (valid
-  encodings of the MSHR, victim and snoop entries, the inbound queues of
-  `jl2_fabric_in` against the home's phases, the lookup and pipeline stages
-  against the books, and the retire counter against the MSHR phases) are
-  not yet written. Within 31 steps the covers reach no M grant to cache 1
-  and no memory write, and dirty snoop data appears first at step 27, one
-  step past the bound of `open_bmc`, so the bounded runs check very little
-  traffic of dirty lines. The retire bound counts 133 cycles, so its
-  bounded result checks nothing beyond the counter. Every smtbmc run slows
-  down sharply past step 20 (`home_bmc` reached 18 steps in 540 s), which
-  is why the deep jobs use abc bmc3.
+- SymbiYosys proves one of the four properties on the RTL of ee65a8f (no
+  message for a queued line, k-induction at depth 6), and `make formal` was
+  not run on this release's RTL. Single ownership, dirty data once and the
+  MSHR retire bound are only bounded, with no failure to depth 27 from
+  reset, and `make formal` fails. Their induction was not run, because the
+  invariants it lacks (valid encodings of the MSHR, victim and snoop
+  entries, the inbound queues of `jl2_fabric_in` against the home's phases,
+  the lookup and pipeline stages against the books, and the retire counter
+  against the MSHR phases) are not yet written. Within 31 steps the covers
+  reach no M grant to cache 1 and no memory write, and dirty snoop data
+  appears first at step 27, one step past the bound of `open_bmc`, so the
+  bounded runs check very little traffic of dirty lines. The retire bound
+  counts 133 cycles, so its bounded result checks nothing beyond the
+  counter. Every smtbmc run slows down sharply past step 20 (`home_bmc`
+  reached 18 steps in 540 s), which is why the deep jobs use abc bmc3.
 - The pipeline run of `make model` has one replay slot, because with two
   it took 431 s, past the five-minute limit of a model run. It leaves out a
   second core request while one is parked or in P1 to P3, so the LOAD,
@@ -297,18 +296,19 @@ Other runs, each with its target:
   design promotes only on a full queue, a waiting FENCE, a waiting message
   or 64 cycles of age, and the tests assume nothing else.
 - `make coverage` was measured on six of the nine builds (one, two,
-  four, small, tiny and iq1) on this release's RTL. The builds large,
-  sets64 and sets4k were not measured, and the cover properties c_hold,
-  c_hold_push and c_both_beats_merge were not reached. In every build with
-  two or more caches the covergroups read the sampled variables of cache 0
-  whichever cache samples (Verilator 5.052), so their bins are sound on
-  build one only.
-- Of the 38 regression runs left unfinished on the RTL of 75c7e38, only
-  the nine `+IQ_LOAD` runs of iq1, sets4k and sets64 were run on this
-  release's RTL. The 21 fence runs at 10,000 iterations and the
-  `+IQ_LOAD` runs of two and tiny have no result on it. Of the other 144
-  runs, 30 random runs of iq1, sets4k and sets64 passed on it and 114
-  were last run on the RTL of 75c7e38 (see measured results).
+  four, small, tiny and iq1) on the RTL of ee65a8f, not on this release's.
+  The builds large, sets64 and sets4k were not measured, and the cover
+  properties c_hold, c_hold_push and c_both_beats_merge were not reached.
+  In every build with two or more caches the covergroups read the sampled
+  variables of cache 0 whichever cache samples (Verilator 5.052), so only
+  the 96 of 132 bins of build one are sound.
+- `make regress` was not run on this release's RTL. Of the 38 regression
+  runs left unfinished on the RTL of 75c7e38, only the nine `+IQ_LOAD`
+  runs of iq1, sets4k and sets64 were run on the RTL of bbbed11. The 21
+  fence runs at 10,000 iterations and the `+IQ_LOAD` runs of two and tiny
+  have no result on either. Of the other 144 runs, 30 random runs of iq1,
+  sets4k and sets64 passed on bbbed11 and 114 were last run on the RTL of
+  75c7e38 (see measured results).
 - An LR merged behind another request's miss gets no CompAck hold, so its
   SC can fail when another cache writes the line (specified behaviour).
 - The reference model allows a stale read only while the reading cache
@@ -373,7 +373,7 @@ instances over the RTL home, `dv/tests/hn_system.list`), part of
 ### Home node results
 
 The home's figures below were measured on this release's RTL of
-`rtl/hn/`, each by the target named.
+`rtl/hn/` unless a row names another, each by the target named.
 
 | Run | Result |
 |---|---|
@@ -381,7 +381,7 @@ The home's figures below were measured on this release's RTL of
 | `make hn-unit` | `jl2_hn_req_q` and `jl2_hn_tracker` on seeds 1 to 3: 6 passed |
 | `make hn-model` | five rumur runs pass with no error and no deadlock, each within five minutes on two threads (909,830 to 1,928,048 states, `doc/hn/models.rst`) |
 | `make test` (build `hnsys`) | four caches over the RTL home: `rand_4c` (reset under traffic, about 1,750 loads checked per seed, back-invalidations, UpgradeGrants and WbAcks all seen) and `fence_mp` (2,000 iterations) on seeds 1 and 2, and eleven directed system tests, 15 passed |
-| `make hn-synth` | slow corner against 2,778 ps, before placement, on the RTL of 5ba99eb with every valid, credit and irq output held low in reset: default build 124,511 cells, 13,995 flops, 40 macros (16 SRAM, 24 register file), 62,222.5 um2, worst setup slack +249.3 ps; layout build (NCACHES=4, SF_ENTRIES=1024, SF_WAYS=4, TRACKERS=8) 81,695 cells, 13,817 flops, 4 SRAM macros, 17,595.2 um2, +521.7 ps, both with TNS 0. The worst path of both runs from the `s_dat` inputs to `m_axi_rready`. Before the reset gate: 123,534 cells, +264.6 ps and 81,963 cells, +470.6 ps |
+| `make hn-synth` | slow corner against 2,778 ps, before placement, on the RTL of 5ba99eb: default build 124,511 cells, 13,995 flops, 40 macros (16 SRAM, 24 register file), 62,222.5 um2, worst setup slack +249.3 ps; layout build (NCACHES=4, SF_ENTRIES=1024, SF_WAYS=4, TRACKERS=8) 81,695 cells, 13,817 flops, 4 SRAM macros, 17,595.2 um2, +521.7 ps, both with TNS 0. The worst path of both runs from the `s_dat` inputs to `m_axi_rready`. On the home RTL of eef189a, without the reset gate of the outputs: 123,534 cells, +264.6 ps and 81,963 cells, +470.6 ps |
 
 The cycle budgets of the home were measured by `make hn-tb` (list
 `dv/hn/tests/budget.list`, default build).
@@ -400,8 +400,9 @@ The cycle budgets of the home were measured by `make hn-tb` (list
   frees a resource to the holder's first message) is the testbench's own,
   because the specification gives no bound in cycles. It is the pipeline
   model's hold limit of 16 plus the timing of sections 13.5 and 13.6 of the
-  specification, and the RTL took at most 12 cycles. With the reservation broken, only `review_h3` fails at
-  the ports. Eleven other runs fail only through the bound checker.
+  specification, and the RTL took at most 12 cycles. With the reservation
+  broken, only `review_h3` fails at the ports. Eleven other runs fail only
+  through the bound checker.
 - `review_h3` builds tracker and way contention only. A shortage of
   back-invalidation entries, and an older request that evicts the
   holder's line while it waits, are reached only by random traffic and
@@ -414,7 +415,7 @@ The cycle budgets of the home were measured by `make hn-tb` (list
   early, so no test reaches the case. A CompAck from the wrong cache is
   caught only by `err_compack_repeat` and `review_h5`, and a requester kept
   listed after a read error only by `review_h4`.
-- The worst path of `make hn-synth` runs from `s_dat_src` to
+- The worst path of `make hn-synth` runs from the `s_dat` inputs to
   `m_axi_rready` without a flop. It meets the clock, but the home's port
   budgets for a layout are not yet set.
 - A ReadUnique that finds an owner waits for every SnpInv answer before
