@@ -65,11 +65,10 @@ between two units takes its maximum delay from the generated budget file
 Input and output delays are given from the clock pin of one register of the
 design (``-reference_pin``). Before clock-tree synthesis that pin has an ideal
 arrival and the delays are those of the table. Afterwards they include the
-insertion delay of the tree, which a neighbour's flops see too. Given from
-the ideal clock, every input of ``jl2_fabric_if`` failed hold by 57 ps at BC
-and 114 ps at WC after the tree was built, and an output check was short by
-the whole insertion delay in setup (``jl2_mshr`` missed by 0.004 ps at
-``ack_line[32]``).
+insertion delay of the tree, which a neighbour's flops see too. Delays given
+from the ideal clock would leave every input short of hold by the insertion
+delay (57 ps at BC and 114 ps at WC in ``jl2_fabric_if``) and every output
+short of it in setup.
 
 The port budgets are listed below. Every port but ``clk`` has its own
 minimum and maximum delay.
@@ -378,15 +377,14 @@ Timing is repaired after placement, after the clock tree and after global
 route. Hold is repaired to 10 ps past zero (``HOLD_SLACK_MARGIN``), because
 the routed wires differ from the global-route estimate that the last repair
 sees. No setting is made against the GRT-0183 crash (a heap underflow in
-the 3D maze routing of an incremental global route), which the earlier
-layout met in ``jl2_victim_buf`` with routing held to M5. Repair after
-global route ran without it in every unit that has reached it (section
-7.5).
+the 3D maze routing of an incremental global route). It is known only from
+``jl2_victim_buf`` with routing held to M5, and no unit routed on M2 to M7
+has met it (section 7.5).
 
 The tiles are placed by ``syn/tile_place.tcl``, which the flow reads in
-place of its macro placer (``MACRO_PLACEMENT_TCL``). On the 32 tiles of
-``jl2_data_ctrl`` the macro placer had run for about 100 minutes without a
-result. Every signal pin of a tile is on its left edge, on M4. The script
+place of its macro placer (``MACRO_PLACEMENT_TCL``), because the macro
+placer gives no result for the 32 tiles of ``jl2_data_ctrl`` within about
+100 minutes. Every signal pin of a tile is on its left edge, on M4. The script
 stands the tiles in columns, two columns back to back (R0 and MY) with
 0.5 um between them, so the pins of each column face a channel of standard
 cells. The pairs are spread evenly across the core and centred in its
@@ -396,11 +394,10 @@ unless section 7.1 gives another count (``JL2_TILE_COLUMN``).
 
 A tile obstructs M1 to M4 over its whole area, so wires on those layers pass
 a column of tiles only at its ends. The larger cores of ``jl2_data_ctrl``,
-``jl2_snoop`` and ``jl2_tag_array`` come from the earlier layout in the
-flow's hierarchical mode, where routing stopped at M5. There ``jl2_data_ctrl``
-at 40% had over 10,000 global-route overflows, ``jl2_snoop`` 294, and the
-six tiles of ``jl2_tag_array`` did not fit its die. The settings were kept
-when the units got M6 and M7.
+``jl2_snoop`` and ``jl2_tag_array`` were sized with routing held to M5,
+where ``jl2_data_ctrl`` at 40% had over 10,000 global-route overflows,
+``jl2_snoop`` 294, and the six tiles of ``jl2_tag_array`` did not fit its
+die. They were not sized again for M2 to M7.
 
 7.3 Paths between units
 -----------------------
@@ -470,13 +467,12 @@ of every input traced to the outputs) and written to ``jl2_comb_paths.rpt``
 beside the flow's reports, with their slack against the budgets of both
 ports. The paths of the layout build are listed below, one row per output
 bus, with every input bus that reaches it. The delay is the longest logic
-delay at WC from the input port. They were measured by the synthesis step of
-``make pnr-unit-<unit>``, on the RTL of commit 5a065fd and, for
-``jl2_req_pipe`` and ``jl2_core_if``, on that of commit ee65a8f, which
-registers the core grant and the response slot reservation of
-``jl2_req_pipe`` (``core_creq_grant``, ``core_rsp_reserve``). The paths from
-``rst_n`` to the valid, credit and irq outputs come from the runs of section
-7.5, on the RTL of commit 12d4a9e, which gates those outputs with ``rst_n``.
+delay at WC from the input port. The paths from ``rst_n`` to the valid,
+credit and irq outputs come from the runs of section 7.5, on this release's
+RTL (commit 12d4a9e). The other paths were measured by the synthesis step of
+``make pnr-unit-<unit>`` on the RTL of commit 5a065fd and, for
+``jl2_req_pipe`` and ``jl2_core_if``, on that of commit ee65a8f, and were
+not measured again on this release's RTL.
 
 ============== ======================== ============================================ ==========
 Unit           Output                   Inputs                                       Delay
@@ -656,8 +652,8 @@ is earlier than any tile output, so their hold checks are conservative. In
 ``make synth`` the outputs of ``jl2_top`` that a tile reaches through logic
 get the same margin.
 
-The margin is met in ``jl2_tag_array`` after routing, with a BC hold slack
-of +7.0 ps. ``jl2_data_ctrl`` and ``jl2_mshr`` have no routed figure.
+The margin is part of the minimum output delay, so a routed unit that meets
+hold at BC meets it (section 7.5).
 
 7.5 Results
 -----------
