@@ -77,9 +77,9 @@ export ABC_AREA        = 1
 # the global-route estimate that the last repair sees.
 export HOLD_SLACK_MARGIN = 10
 
-# The macro placer ran for over 100 minutes on the 32 tiles of
-# jl2_data_ctrl without a result, so the tiles are placed in columns by
-# syn/tile_place.tcl instead. Six-tile RAMs then fill one column pair each.
+# The macro placer gives no result for the 32 tiles of jl2_data_ctrl, so the
+# tiles are placed in columns by syn/tile_place.tcl instead. Six-tile RAMs
+# then fill one column pair each.
 export MACRO_PLACEMENT_TCL = $(JL2_ROOT)/syn/tile_place.tcl
 export JL2_TILE_COLUMN    ?= 3
 endif

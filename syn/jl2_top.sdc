@@ -29,13 +29,11 @@ set port_load         4.0
 
 set data_inputs [all_inputs -no_clocks]
 
-# Port delays are measured from the clock pin of one register of the design.
-# A neighbour's flops sit on the same clock tree, so once the tree is built
-# every port budget includes its insertion delay at every corner. Referenced
-# to the ideal clock instead, every input fails hold by the whole insertion
-# delay (57 ps at BC, 114 ps at WC in jl2_fabric_if) and every output check
-# is short of it in setup. Before the tree exists the reference pin has an
-# ideal arrival and nothing changes.
+# Port delays are measured from the clock pin of one register of the design,
+# so that once the clock tree is built they include its insertion delay, as
+# a neighbour's flops on the same tree do. From the ideal clock every input
+# would fail hold by that delay and every output would be short of it in
+# setup.
 set clock_reference [lindex [all_registers -clock_pins] 0]
 
 set_input_delay  -clock clk -max $input_delay_max  -reference_pin $clock_reference $data_inputs
