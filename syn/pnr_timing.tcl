@@ -24,15 +24,52 @@ puts $out [expr {[design_is_routed] ? "yes" : "no"}]
 puts $out "== corners"
 puts $out $::env(CORNERS)
 
-foreach {section command min_max} {
-  setup_ws  worst_slack          -max
-  setup_tns total_negative_slack -max
-  hold_ws   worst_slack          -min
-  hold_tns  total_negative_slack -min
+# The SDC keeps the typical tile hold checks at both corners, which is
+# conservative at BC only. The WC hold figures are taken last, with the tile
+# hold checks scaled by 1.5 as the SDC scales their setup checks.
+set tile_hold_derate 1.5
+set tile_lib_cells   [get_lib_cells -quiet */fakeregfile_*]
+if {[lsearch -exact $::env(CORNERS) WC] < 0} {
+  error "no WC corner in $::env(CORNERS)"
+}
+set other_corners [lsearch -all -inline -not -exact $::env(CORNERS) WC]
+
+proc corner_figures {corners min_max} {
+  global figures
+  foreach corner $corners {
+    foreach {section command} {ws worst_slack tns total_negative_slack} {
+      dict set figures $min_max $section $corner [sta::$command -$min_max -scene $corner]
+    }
+    set path_end [lindex [find_timing_paths -path_delay $min_max -scene $corner \
+      -sort_by_slack -group_path_count 1 -endpoint_path_count 1] 0]
+    if {$path_end eq ""} {
+      dict set figures $min_max path $corner none
+      continue
+    }
+    set path  [$path_end path]
+    set start [[$path start_path] pin]
+    dict set figures $min_max path $corner [format "%.1f %s %s" \
+      [sta::time_sta_ui [$path_end slack]] [get_full_name $start] [get_full_name [$path pin]]]
+  }
+}
+
+set figures [dict create]
+corner_figures $::env(CORNERS) max
+corner_figures $other_corners min
+if {[llength $tile_lib_cells] > 0} {
+  set_timing_derate -early -cell_check $tile_hold_derate $tile_lib_cells
+}
+corner_figures WC min
+
+foreach {section min_max key} {
+  setup_ws  max ws
+  setup_tns max tns
+  hold_ws   min ws
+  hold_tns  min tns
 } {
   puts $out "== $section"
   foreach corner $::env(CORNERS) {
-    puts $out [format "%s %.1f" $corner [sta::$command $min_max -scene $corner]]
+    puts $out [format "%s %.1f" $corner [dict get $figures $min_max $key $corner]]
   }
 }
 
@@ -40,16 +77,7 @@ foreach {section command min_max} {
 puts $out "== worst_paths"
 foreach corner $::env(CORNERS) {
   foreach min_max {max min} {
-    set path_end [lindex [find_timing_paths -path_delay $min_max -scene $corner \
-      -sort_by_slack -group_path_count 1 -endpoint_path_count 1] 0]
-    if {$path_end eq ""} {
-      puts $out "$corner $min_max none"
-      continue
-    }
-    set path  [$path_end path]
-    set start [[$path start_path] pin]
-    puts $out [format "%s %s %.1f %s %s" $corner $min_max \
-      [sta::time_sta_ui [$path_end slack]] [get_full_name $start] [get_full_name [$path pin]]]
+    puts $out "$corner $min_max [dict get $figures $min_max path $corner]"
   }
 }
 
