@@ -170,15 +170,16 @@ def connections(netlist):
 # Timing
 # ============================================================================
 def boundary_timing(report):
-    sections, section = defaultdict(list), None
+    sections, section, seen = defaultdict(list), None, set()
     with open(report) as handle:
         for line in handle:
             line = line.strip()
             if line.startswith("== "):
                 section = line[3:]
+                seen.add(section)
             elif line and section:
                 sections[section].append(line)
-    if "end" not in sections and "nets" not in sections:
+    if not {"clock_period", "nets", "end"} <= seen:
         fail("report %s is incomplete" % report)
     if not sections["clock_period"]:
         fail("report %s has no clock period" % report)
@@ -222,6 +223,7 @@ def budgets(ports, top_ports, timing, period):
     outputs = defaultdict(dict)
     inputs = defaultdict(dict)
     boundaries = []
+    untimed = []
 
     # Point of every driving bit
     for net, ends in ports.items():
@@ -230,6 +232,8 @@ def budgets(ports, top_ports, timing, period):
         drivers = [end for end in ends if end[3] == "output"]
         receivers = [end for end in ends if end[3] == "input"]
         if len(drivers) != 1 or not receivers or timing.get(net) is None:
+            if receivers:
+                untimed.append(net)
             continue
         arrival, slack, driver_pin = timing[net]
         point = round(split_point(arrival, slack, period), 1)
@@ -237,6 +241,9 @@ def budgets(ports, top_ports, timing, period):
         outputs[drivers[0][0]][drivers[0][2]] = (drivers[0][1], round(period - point, 1))
         for receiver in receivers:
             inputs[receiver[0]][receiver[2]] = (receiver[1], point)
+    if untimed:
+        print("unit_budgets: %d unit nets with no timed path keep the fixed budgets: %s"
+              % (len(untimed), " ".join(sorted(untimed))))
     return outputs, inputs, sorted(boundaries, key=lambda item: item[0])
 
 
