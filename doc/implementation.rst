@@ -83,7 +83,10 @@ Input delay, minimum   40 ps      All inputs but ``clk``
 Output delay, maximum  833 ps     Outputs of ``jl2_top``, and unit outputs that
                                   drive them
 Output delay, maximum  generated  Unit outputs that drive another unit
-Output delay, minimum  -20 ps     Outputs not reached from a register-file tile
+Output delay, minimum  -20 ps     Outputs of ``jl2_top``, and unit outputs that
+                                  drive them, not reached from a tile
+Output delay, minimum  -40 ps     Unit outputs that drive another unit, not
+                                  reached from a tile
 Output delay, minimum  -140 ps    Outputs reached from a register-file tile
                                   through logic alone
 Driving cell           BUFx2      All inputs but ``clk``
@@ -98,7 +101,10 @@ as long in the FF one. The SDC therefore scales the late cell delays and
 setup checks of every tile by 1.5 (``set_timing_derate -late`` on the tile
 Liberty cells), so a tile read is timed at 327 ps and a tile setup at 75 ps.
 Early delays keep the typical view, so hold at BC is not eased. The late
-factor also applies to setup at BC, where it is only pessimistic.
+factor also applies to setup at BC, where it is only pessimistic. OpenSTA
+has no derate per corner, so the tile hold checks keep their typical 50 ps
+in the SDC. The routed timing of a unit (``syn/pnr_timing.tcl``) takes its
+WC hold figures last, with the tile hold checks scaled by 1.5 as well.
 
 For hold, an output driven from a tile without a flop is checked at BC with
 the typical 218 ps, while at the FF corner the tile can be about 61 ps
@@ -134,7 +140,7 @@ The analysis corners are listed below.
 Corner Libraries                        Use
 ====== ================================ =============================
 WC     RVT SS, 0.63 V, 100 C            Synthesis, setup
-BC     RVT FF, 0.77 V, 25 C             Hold
+BC     RVT FF, 0.77 V, 0 C              Hold
 ====== ================================ =============================
 
 4 Timing before placement
@@ -425,7 +431,10 @@ flop, or into one, still leaves room for the wire to the pin. The driving
 unit gets T minus that point as its maximum output delay and every receiving
 unit the point as its maximum input delay, bit by bit. A unit port
 that is also a port of ``jl2_top``, or that no timed path passes, keeps the
-budget of section 3. The result is written to ``syn/jl2_unit_budgets.sdc``,
+budget of section 3. For hold, the driving unit must keep its output for the
+40 ps minimum input delay that its receivers assume, so every unit output
+that drives another unit has a minimum output delay of -40 ps (-140 ps when
+a tile reaches it). The result is written to ``syn/jl2_unit_budgets.sdc``,
 which ``syn/jl2_top.sdc`` reads for the unit named by ``current_design``.
 The file must be generated again when a unit boundary or its timing
 changes.

@@ -97,7 +97,9 @@ which includes `syn/config.mk`). Every unit reads the one SDC
 delay from `syn/jl2_unit_budgets.sdc`, which `make synth-budgets` generates
 so that the output delay of the driving unit and the input delay of every
 unit it drives add up to one cycle. The two unit runs of a boundary
-therefore together check the whole path across it. Ports of `jl2_top` keep
+therefore together check the whole path across it. For hold, a unit output
+that drives another unit is held for the receiver's 40 ps minimum input
+delay. Ports of `jl2_top` keep
 fixed budgets of 833 ps. The register-file tiles have typical Liberty views
 only, and the SDC scales their late delays and setup checks by 1.5 for the
 slow corner. Paths between units are also timed whole by `make synth` of
