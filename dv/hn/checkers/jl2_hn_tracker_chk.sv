@@ -100,15 +100,16 @@ module jl2_hn_tracker_chk #(
   // --------------------------------------------------------------------------
   // Snoops, at most one per cycle
   // --------------------------------------------------------------------------
-  // A list bit clears only when its snoop leaves, one bit per transfer
+  // A list bit clears only when its snoop leaves, one bit per transfer. The
+  // lists of the cycle before a reset are not compared with the cleared ones.
   a_one_snoop :
-  assert property ($countones(
-      $past(todo_flat) & ~todo_flat
-  ) == (($past(
-      snp_out_valid && snp_out_ready
-  ) && $past(
+  assert property ($past(
       rst_n
-  )) ? 1 : 0));
+  ) |-> $countones(
+      $past(todo_flat) & ~todo_flat
+  ) == ($past(
+      snp_out_valid && snp_out_ready
+  ) ? 1 : 0));
 
   a_snoop_listed :
   assert property (snp_out_valid |-> !snp_out_txn[7] && (int'(snp_out_dst) < NCACHES) &&
