@@ -3,6 +3,7 @@
 # report.py : figures from the OpenROAD flow reports
 # ============================================================================
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -23,9 +24,28 @@ def read_text(path):
 
 def parse_number(text, path, what):
     try:
-        return float(text)
+        value = float(text)
     except ValueError:
         raise ReportError(f"{path}: cannot parse {what} from '{text}'")
+    if not math.isfinite(value):
+        raise ReportError(f"{path}: {what} is '{text}'")
+    return value
+
+
+# OpenSTA gives a slack of about 1e42 where nothing is timed, and a slack
+# printed as -0.0 is a small negative one
+UNTIMED_SLACK = 1e29
+
+
+def parse_slack(text, path, what):
+    value = parse_number(text, path, what)
+    if value >= UNTIMED_SLACK:
+        raise ReportError(f"{path}: {what} is {text}, nothing timed")
+    return value
+
+
+def negative(value):
+    return value < 0 or math.copysign(1.0, value) < 0
 
 
 # ============================================================================
@@ -73,6 +93,8 @@ def sections(path, required):
     for line in text.splitlines():
         if line.startswith("== "):
             name = line[3:].strip()
+            if name in found:
+                raise ReportError(f"{path}: section '{name}' repeated")
             found[name] = []
         elif name is not None and line.strip():
             found[name].append(line.strip())
@@ -249,11 +271,12 @@ def path_lines(lines, corners, path):
     for line in lines:
         fields = line.split()
         if len(fields) == 3 and fields[2] == "none":
-            paths[(fields[0], fields[1])] = None
-        elif len(fields) == 5:
-            paths[(fields[0], fields[1])] = (parse_number(fields[2], path, "path slack"), fields[3], fields[4])
-        else:
+            raise ReportError(f"{path}: no timed {fields[1]} path at {fields[0]}")
+        if len(fields) != 5:
             raise ReportError(f"{path}: cannot parse path line '{line}'")
+        if (fields[0], fields[1]) in paths:
+            raise ReportError(f"{path}: {fields[1]} path at {fields[0]} repeated")
+        paths[(fields[0], fields[1])] = (parse_slack(fields[2], path, "path slack"), fields[3], fields[4])
     for corner in corners:
         for check in ("max", "min"):
             if (corner, check) not in paths:
@@ -300,15 +323,20 @@ def pnr_figures(reports, logs):
         values = {}
         for line in found[section]:
             fields = line.split()
-            if len(fields) != 2 or fields[0] not in corners:
+            if len(fields) != 2 or fields[0] not in corners or fields[0] in values:
                 raise ReportError(f"{timing_path}: cannot parse '{line}' in '{section}'")
-            values[fields[0]] = parse_number(fields[1], timing_path, section)
+            values[fields[0]] = parse_slack(fields[1], timing_path, section)
         if sorted(values) != sorted(corners):
             raise ReportError(f"{timing_path}: section '{section}' lacks a corner")
         figures[section] = values
 
     metrics_path = logs / "6_report.json"
-    metrics = json.loads(read_text(metrics_path))
+    try:
+        metrics = json.loads(read_text(metrics_path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{metrics_path}: {error}")
+    if timing_path.stat().st_mtime < metrics_path.stat().st_mtime:
+        raise ReportError(f"{timing_path} is older than {metrics_path}")
     figures["core_area"] = metric(metrics, "finish__design__core__area", metrics_path)
     figures["utilization"] = metric(metrics, "finish__design__instance__utilization", metrics_path)
     figures["cells"] = metric(metrics, "finish__design__instance__count__stdcell", metrics_path)
@@ -332,8 +360,8 @@ def run_usage(path):
     elapsed = re.findall(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)", text)
     memory = re.findall(r"Maximum resident set size \(kbytes\): (\d+)", text)
     status = re.findall(r"Exit status: (\d+)", text)
-    if not elapsed or len(elapsed) != len(memory) or len(elapsed) != len(status):
-        raise ReportError(f"{path}: cannot parse run time, memory or exit status")
+    if len(elapsed) < 2 or len(elapsed) != len(memory) or len(elapsed) != len(status):
+        raise ReportError(f"{path}: cannot parse run time, memory or exit status of both runs")
     seconds = 0.0
     for record in elapsed:
         record_seconds = 0.0
@@ -417,6 +445,8 @@ def report_pnr(name, reports, time_path):
         return False
 
     misses = [f"{what} not read" for what in unread]
+    if not unread and usage[2] != 0:
+        misses.append(f"a flow run exited {usage[2]}")
     if step != FLOW_STEPS[-1][1]:
         misses.append(f"flow stopped after {step}")
     if not figures["routed"]:
@@ -424,9 +454,9 @@ def report_pnr(name, reports, time_path):
     if figures["drc"] > 0:
         misses.append(f"{figures['drc']} router DRC violations")
     for corner in figures["corners"]:
-        if figures["setup_ws"][corner] < 0:
+        if negative(figures["setup_ws"][corner]):
             misses.append(f"setup at {corner}")
-        if figures["hold_ws"][corner] < 0:
+        if negative(figures["hold_ws"][corner]):
             misses.append(f"hold at {corner}")
 
     print(f"pnr {name}")
@@ -446,10 +476,7 @@ def report_pnr(name, reports, time_path):
     print(f"  router DRC       {figures['drc']}")
     for (corner, check), worst in sorted(figures["paths"].items()):
         label = f"worst {'setup' if check == 'max' else 'hold'} {corner}"
-        if worst is None:
-            print(f"  {label:<16} none")
-        else:
-            print(f"  {label:<16} {worst[0]:.1f} ps, {worst[1]} -> {worst[2]}")
+        print(f"  {label:<16} {worst[0]:.1f} ps, {worst[1]} -> {worst[2]}")
     print(f"  tile outputs     {', '.join(figures['tile_outputs']) or 'none'}")
     print(f"  input to output  {len(figures['comb_paths'])} bus pairs after synthesis")
     for start, end, delay, slack in figures["comb_paths"]:
