@@ -322,6 +322,18 @@ Other runs, each with its target:
   synchronously reset register is low in that cycle. The gate makes a path
   from the `rst_n` input to each of those outputs, listed among the unit
   paths without a flop (`doc/implementation.rst` section 7.3).
+- The reset tests make no core or fabric access in the first cycle after a
+  reset ends. The core driver presents its first request in the second
+  cycle, and the first credit of the home model arrives in the third. The
+  APB read that completes in that cycle is not checked for its value, no
+  APB write is made in or just after a reset, and the walk timing
+  (`s_core_req_ready` in cycle SETS + 2) is taken from the design by the
+  driver rather than checked against the specification. An output is
+  tested in the first cycle of a reset only when it was high in the cycle
+  before, which over ten seeds happened for `m_core_inv_valid` at 1 to 4
+  of 160 resets per build.
+- The layout flow extracts one set of wire parasitics, so WC and BC use the
+  same wire resistance and capacitance.
 - Small arrays of the small and formal builds (two rows) map to tiles under
   the flop limit of 384 bits, where flops would be smaller. Those builds
   are simulated and proved only.
@@ -430,3 +442,9 @@ The cycle budgets of the home were measured by `make hn-tb` (list
 - The reset check of the system test fails a request open for more than
   2,000 cycles at a reset under traffic, so a message lost in the last
   2,000 cycles before a reset is not seen.
+- The home's reset tests drive every mesh and AXI input low while `rst_n`
+  is low, so inputs ignored in reset are tested only at power-up. No mesh
+  access is made in the first cycle after a reset under traffic
+  (`err_no_credit` makes one after a quiet reset), the STATUS read that
+  completes in that cycle is not checked for its value, and no assertion
+  checks that ARVALID, AWVALID and WVALID stay low in that cycle.
