@@ -313,6 +313,15 @@ Other runs, each with its target:
   75c7e38 (see measured results).
 - An LR merged behind another request's miss gets no CompAck hold, so its
   SC can fail when another cache writes the line (specified behaviour).
+- The reference model is stricter than the interface specification (section
+  8) when an SC or LR of another line is accepted between an LR and its SC.
+  The model takes the reservation from the last LR in acceptance order and
+  clears it at every SC, so an SC that succeeds after an LR of line A that
+  waits for its miss and an SC of line B in the same set, performed first
+  as requests to different lines may be, is reported as a success without a
+  reservation. The specification allows either outcome there. No listed
+  test makes that sequence. A probe test outside the suite did, on builds
+  one, two and tiny.
 - The reference model allows a stale read only while the reading cache
   holds a queued invalidation for the line and until a FENCE accepted in
   that window has responded. Without `+IQ_LOAD` no stale read is allowed
