@@ -667,64 +667,27 @@ hold at BC meets it (section 7.5).
 7.5 Results
 -----------
 
-The units were laid out again by ``make pnr-unit-<unit>`` on the RTL and
-budgets of commit 12d4a9e, with the tile derate of section 3, three at a
-time with two threads each (``FLOW_CORES=2``), on a machine shared with
-other work, and each was read by ``syn/report.py pnr`` as it ended. The
-state of every unit is listed below.
-
-============== ============================== ======================== ====================== ==================== ======
-Unit           State                          Setup WC / BC            Hold WC / BC           Core area            Cells
-============== ============================== ======================== ====================== ==================== ======
-jl2_data_ctrl  not started
-jl2_mshr       routed, 0 DRC                  +11.9 ps / +117.9 ps     +13.9 ps / +0.7 ps     9,510.9 um2, 43.1%   24,404
-jl2_snoop      routed, 0 DRC                  +37.6 ps / +133.7 ps     +39.9 ps / +6.5 ps     15,439.1 um2, 28.0%  18,937
-jl2_victim_buf detailed route unfinished
-jl2_fabric_if  routed, 0 DRC                  +84.5 ps / +166.4 ps     +28.2 ps / +32.0 ps    2,299.4 um2, 48.7%   9,078
-jl2_inv_queue  routed, 0 DRC                  +38.3 ps / +142.9 ps     +69.1 ps / +45.4 ps    1,056.8 um2, 45.1%   3,899
-jl2_regs       routed, 0 DRC                  +485.9 ps / +622.2 ps    +89.8 ps / +49.1 ps    208.6 um2, 48.9%     950
-jl2_tag_array  routed, 0 DRC                  +38.9 ps / +132.7 ps     +52.2 ps / +8.8 ps     8,507.8 um2, 21.7%   3,432
-jl2_req_pipe   global route unfinished
-jl2_core_if    routed, 0 DRC                  +51.8 ps / +136.4 ps     +61.9 ps / +19.6 ps    6,365.6 um2, 43.5%   14,496
-============== ============================== ======================== ====================== ==================== ======
-
-The routed units have 12, 24, 0, 0, 0, 6 and 12 macros and a WC power of
-28.2 mW (``jl2_mshr``), 52.2 mW (``jl2_snoop``), 2.15 mW
-(``jl2_fabric_if``), 0.469 mW (``jl2_inv_queue``), 0.068 mW
-(``jl2_regs``), 12.5 mW (``jl2_tag_array``) and 28.0 mW (``jl2_core_if``).
-
-The worst setup path of ``jl2_mshr`` runs from the input ``ack_sent`` to
-the phase register of an entry, and of ``jl2_snoop``, ``jl2_core_if`` and
-``jl2_inv_queue`` from a flop to an output or from ``iq_apply_grant`` into
-the queue, so each ends at a port budget. The path from
-``vb_valid_vec[2]`` to ``vb_snp_idx[0]``, which passes ``jl2_snoop``
-without a flop, now has 582.5 ps between its two budgets and +216.9 ps of
-slack in the unit. In ``jl2_tag_array`` the tile read is timed at the
-derated 327 ps at both corners, which is why its BC setup slack is close to
-its WC one.
+The units were laid out by ``make pnr-unit-<unit>`` on the RTL and budgets
+of this release with the SDC of commit 8d75494, up to three at a time, and
+each was read by ``syn/report.py pnr`` as it ended. The figures and the
+state of every unit are in the README. ``jl2_victim_buf``, ``jl2_fabric_if``,
+``jl2_inv_queue`` and ``jl2_regs`` meet setup and hold at both corners with
+no router DRC violation. ``jl2_req_pipe`` is routed with no violation and
+misses setup at WC by 102.3 ps on the tile read data that it passes from
+``dc_rd_data1`` to ``snp_data`` without a flop. The other units have no
+routed result with this SDC.
 
 7.6 Run time and memory
 -----------------------
 
 ``make pnr-unit-<unit>`` records the wall-clock time and peak memory of each
 flow run (``/usr/bin/time``), and ``syn/report.py`` adds the CPU time and
-peak memory that the flow logs for every step. Pin access, which the flow
-runs before global route and again in detailed route, was the longest
-single step so far: 983 s in ``jl2_mshr`` and 1,434 s in ``jl2_data_ctrl``
-in global route. The first pass of detailed route of ``jl2_mshr`` ran for
-over an hour. The runs got about 0.6 to 0.7 of a core per thread on the
-shared machine. Detailed route held 7.4 GB in ``jl2_mshr`` and passed
-14.4 GB in ``jl2_data_ctrl`` within its first pass, when the memory of all
-layout runs together, sampled every minute, reached 21.2 GB.
-That run was stopped to keep the machine within its memory.
-
-In the runs of section 7.5 the flow took 3.3 min for ``jl2_regs``, 12.1 min
-for ``jl2_inv_queue``, 23.5 min for ``jl2_fabric_if``, 24.2 min for
-``jl2_tag_array``, 34.4 min for ``jl2_core_if``, 44.9 min for ``jl2_snoop``
-and 73.4 min for ``jl2_mshr``, with peaks of 1.2 GB, 5.6 GB, 3.4 GB,
-3.2 GB, 5.2 GB, 7.9 GB and 7.9 GB. Three units run at a time, so that the
-large detailed routes stay within the memory of the machine, and
-``jl2_data_ctrl`` runs last, alone.
+peak memory that the flow logs for every step. Detailed route is the step
+that sets the memory: about 15 GB in ``jl2_data_ctrl`` within its first
+pass, 13.3 GB in ``jl2_req_pipe``, 7.9 GB in ``jl2_mshr`` and ``jl2_snoop``
+and 5.3 GB in ``jl2_victim_buf``. On a 24 GB machine ``jl2_data_ctrl`` must
+run alone, and ``jl2_req_pipe`` beside small units only. ``jl2_req_pipe``
+took 144.4 min with three threads.
 
 8 MSHR file area
 ================

@@ -162,27 +162,33 @@ RTL, and the others are kept for comparison.
 The worst path of both builds is the combinational APB read from
 `s_apb_paddr` to `s_apb_prdata`.
 
-`make pnr` was run again unit by unit (`make pnr-unit-<unit>`, three units
-at a time with two threads each, on a machine shared with other work) on the
-RTL and budgets of commit 12d4a9e, with the tile derate, and each unit was
-read by `syn/report.py pnr` as it ended. Seven units are routed with no
-router DRC violation and meet setup and hold at WC and BC. `jl2_victim_buf`
-(in detailed route) and `jl2_req_pipe` (in global route) were stopped
-unfinished and `jl2_data_ctrl` was not started, so `make pnr-report`
-fails.
+`make pnr` was run unit by unit (`make pnr-unit-<unit>`, up to three units
+at a time with two or three threads each) on the RTL and budgets of this
+release and the SDC of commit 8d75494, in which a unit output that drives
+another unit holds for the receiver's 40 ps minimum input delay and the WC
+hold figures scale the tile hold checks by 1.5. Each unit was read by
+`syn/report.py pnr` as it ended. Four units are routed with no router DRC
+violation and meet setup and hold at WC and BC. `jl2_req_pipe` is routed
+with no DRC violation but misses setup at WC by 102.3 ps (TNS -474.7 ps) on
+the path from `dc_rd_data1[33]` to `snp_data[289]`, which passes it without
+a flop. Detailed route of `jl2_tag_array` and `jl2_core_if` was ended by the
+machine running out of memory, `jl2_mshr` and `jl2_snoop` were stopped
+unfinished, and `jl2_data_ctrl` was stopped in its first pass of detailed
+route at 14.9 GB, so `make pnr-report` fails. The run time of
+`jl2_victim_buf` counts only the run resumed at detailed route.
 
 | Unit | State | Setup slack WC / BC | Hold slack WC / BC | Core area, utilization | Cells | Macros | Power WC |
 |---|---|---|---|---|---|---|---|
-| `jl2_data_ctrl` | not started | | | | | | |
-| `jl2_mshr` | routed, 0 DRC | +11.9 ps / +117.9 ps | +13.9 ps / +0.7 ps | 9,510.9 um2, 43.1% | 24,404 | 12 | 28.2 mW |
-| `jl2_snoop` | routed, 0 DRC | +37.6 ps / +133.7 ps | +39.9 ps / +6.5 ps | 15,439.1 um2, 28.0% | 18,937 | 24 | 52.2 mW |
-| `jl2_victim_buf` | detailed route unfinished | | | | | | |
-| `jl2_fabric_if` | routed, 0 DRC | +84.5 ps / +166.4 ps | +28.2 ps / +32.0 ps | 2,299.4 um2, 48.7% | 9,078 | 0 | 2.15 mW |
-| `jl2_inv_queue` | routed, 0 DRC | +38.3 ps / +142.9 ps | +69.1 ps / +45.4 ps | 1,056.8 um2, 45.1% | 3,899 | 0 | 0.469 mW |
+| `jl2_data_ctrl` | detailed route unfinished | | | | | | |
+| `jl2_mshr` | detailed route unfinished | | | | | | |
+| `jl2_snoop` | placement unfinished | | | | | | |
+| `jl2_victim_buf` | routed, 0 DRC | +11.3 ps / +87.1 ps | +10.1 ps / +9.4 ps | 6,799.3 um2, 44.1% | 15,485 | 12 | 27.0 mW |
+| `jl2_fabric_if` | routed, 0 DRC | +84.5 ps / +166.4 ps | +28.2 ps / +24.8 ps | 2,299.4 um2, 48.7% | 9,078 | 0 | 2.15 mW |
+| `jl2_inv_queue` | routed, 0 DRC | +38.3 ps / +142.9 ps | +69.1 ps / +25.4 ps | 1,056.8 um2, 45.1% | 3,899 | 0 | 0.469 mW |
 | `jl2_regs` | routed, 0 DRC | +485.9 ps / +622.2 ps | +89.8 ps / +49.1 ps | 208.6 um2, 48.9% | 950 | 0 | 0.068 mW |
-| `jl2_tag_array` | routed, 0 DRC | +38.9 ps / +132.7 ps | +52.2 ps / +8.8 ps | 8,507.8 um2, 21.7% | 3,432 | 6 | 12.5 mW |
-| `jl2_req_pipe` | global route unfinished | | | | | | |
-| `jl2_core_if` | routed, 0 DRC | +51.8 ps / +136.4 ps | +61.9 ps / +19.6 ps | 6,365.6 um2, 43.5% | 14,496 | 12 | 28.0 mW |
+| `jl2_tag_array` | detailed route unfinished | +32.0 ps at WC after global route | | | | | |
+| `jl2_req_pipe` | routed, 0 DRC, setup missed at WC | -102.3 ps / +19.9 ps | +22.1 ps / +8.9 ps | 13,807.2 um2, 43.8% | 43,960 | 7 | 20.5 mW |
+| `jl2_core_if` | detailed route unfinished | +47.8 ps at WC after global route | | | | | |
 
 Other runs, each with its target:
 
@@ -203,15 +209,23 @@ Other runs, each with its target:
 
 ## Known issues
 
-- `make pnr` is not finished on this release's RTL and budgets. Seven
-  units meet timing at both corners with no DRC violation. `jl2_victim_buf`
-  and `jl2_req_pipe` were stopped in detailed and global route, and
-  `jl2_data_ctrl`, which needed over 14 GB in detailed route before and is
-  run alone, was not started. The unit results show the whole design meets
-  360 MHz only once every unit meets its budgets. A path that passes a unit
-  without a flop is budgeted from the worst arrival at each of its ports,
-  which is pessimistic where the worst path into the input is not the one
-  that reaches the output.
+- `make pnr` is not finished on this release's RTL, budgets and SDC, after
+  two attempts. `jl2_victim_buf`, `jl2_fabric_if`, `jl2_inv_queue` and
+  `jl2_regs` meet timing at both corners with no DRC violation.
+  `jl2_req_pipe` is routed but misses setup at WC by 102.3 ps (best figure,
+  TNS -474.7 ps) on the tile read data it passes from `dc_rd_data1` to
+  `snp_data` without a flop, where both of its port budgets come from the
+  worst arrival at each port. Detailed route of `jl2_data_ctrl` needs about
+  15 GB (peak of `jl2_req_pipe` 13.3 GB) and did not finish beside other
+  units on a 24 GB machine. `jl2_mshr`,
+  `jl2_snoop`, `jl2_tag_array` and `jl2_core_if` have no routed result
+  with the minimum output delay of 40 ps between units. Each must be run
+  alone or in pairs that fit the memory. The unit results show the whole
+  design meets 360 MHz only once every unit meets its budgets. A path that
+  passes a unit without a flop is budgeted from the worst arrival at each
+  of its ports, which is pessimistic where the worst path into the input
+  is not the one that reaches the output. Nets of constant value between
+  units keep the fixed budgets of 833 ps.
 - SymbiYosys proves one of the four properties on the RTL of ee65a8f (no
   message for a queued line, k-induction at depth 6), and `make formal` was
   not run on this release's RTL. Single ownership, dirty data once and the
@@ -346,14 +360,14 @@ Other runs, each with its target:
 - Small arrays of the small and formal builds (two rows) map to tiles under
   the flop limit of 384 bits, where flops would be smaller. Those builds
   are simulated and proved only.
-- `.ci/run` takes about 45 minutes on two processors, well over the aim of
-  ten minutes. On a clean clone of 5ba99eb with an empty HOME under
-  `taskset -c 0,1`, with layout runs on the other processors of the host,
-  it passed in 2,674 s (lint 17 s, test 1,777 s, elab 16 s, mutants 864 s).
-  Compiling is most of the time: the ten L2 testbench builds of `make test`
-  take about 2,000 s of processor time and the seven builds of the mutant
-  copy about 1,360 s, against about 140 s for all reference and mutant
-  runs (`doc/verification.rst` section 10.3).
+- `.ci/run` takes 45 to 80 minutes on two processors, well over the aim of
+  ten minutes. On a clean clone of 3252bdc with an empty HOME under
+  `taskset -c 0,1`, with layout runs on the other six processors and the
+  machine short of memory, it passed in 4,896 s (lint 28 s, test 3,233 s
+  with 345 passed and the listed failure, elab 31 s, mutants 1,604 s with
+  every row as recorded). The same run on 5ba99eb with a lighter load took
+  2,674 s. Compiling is most of the time (`doc/verification.rst` section
+  10.3).
 
 ## Home node
 
