@@ -1319,3 +1319,102 @@ task automatic t_clean_pin_set();
   expect_ok(r.status, "load after the pinned set");
 endtask
 `JL2_TEST(clean_pin_set)
+
+// CLEANs pin PINS ways of one set while the data link has no credit, so the
+// Writeback data of every pin waits and its way stays pinned. PINS is one less
+// than the ways, the victim slots and the MSHRs, so one victim slot and one
+// MSHR stay free. The other ways hold clean lines, loaded after the CLEANs
+// were answered, so the last one is the most recently used. A LOAD then
+// misses in the set. It may take only an unpinned way, so it must complete
+// before any data credit is given, with an EvictClean of an unpinned line,
+// and no pinned line may see a request until its Writeback data has left.
+task automatic t_clean_pin_victim();
+  int pins;
+  int tc[$];
+  int td;
+  int evc_free;
+  int req_pinned;
+  int wb_beats;
+  longint t0;
+  line_t d;
+  line_t pinned[$];
+  line_t unpinned[$];
+  line_data_t ld;
+  bit [2:0] st;
+  core_result_t r;
+  pins = WAYS - 1;
+  if (VICTIMS - 1 < pins) pins = VICTIMS - 1;
+  if (MSHRS - 1 < pins) pins = MSHRS - 1;
+  if (pins < 1) begin
+    tb_error("clean_pin_victim needs two ways, two victim slots and two MSHRs");
+    return;
+  end
+  cfg.timeout_cycles = 30000;
+  cfg.dat_credits = 0;
+  reset_system();
+  wait_ready();
+  for (int w = 0; w < WAYS; w++) begin
+    if (w < pins) pinned.push_back(line_at(w + 1, 0));
+    else unpinned.push_back(line_at(w + 1, 0));
+  end
+  d = line_at(WAYS + 1, 0);
+
+  // Dirty lines to pin, answered CLEANs, then the clean lines, last one last
+  foreach (pinned[k]) store_line(0, pinned[k], {rand_beat(), rand_beat()});
+  foreach (pinned[k]) begin
+    int t;
+    nb_simple(0, `JL2_OP_CLEAN, addr_of(pinned[k], 0), t);
+    tc.push_back(t);
+  end
+  foreach (tc[k]) begin
+    wait_ticket(tc[k], r);
+    expect_ok(r.status, "clean_pin_victim CLEAN");
+  end
+  foreach (unpinned[k]) begin
+    load(0, addr_of(unpinned[k], 0), 1, ld, st);
+    expect_ok(st, "clean_pin_victim load of an unpinned line");
+  end
+
+  // The miss, with every pin still held
+  t0 = cycle;
+  nb_load(0, addr_of(d, 0), 1'b1, td);
+  wait_cycles(400);
+  check(result_ready(td), $sformatf(
+        "clean_pin_victim: LOAD miss not answered 400 cycles after issue with %0d of %0d ways pinned",
+        pins,
+        WAYS
+        ));
+  wait_ticket(td, r);
+  expect_ok(r.status, "clean_pin_victim LOAD miss");
+  check_line(r.data, mem_read(d), "clean_pin_victim LOAD miss");
+  evc_free = 0;
+  foreach (unpinned[k]) evc_free += count_msgs(0, CH_REQ, `JL2_REQ_EVC, unpinned[k], t0);
+  req_pinned = 0;
+  foreach (pinned[k]) req_pinned += count_msgs(0, CH_REQ, -1, pinned[k], t0);
+  wb_beats = 0;
+  foreach (pinned[k]) wb_beats += count_msgs(0, CH_CDAT, `JL2_MDAT_WB, pinned[k], 0);
+  $display(
+      "clean_pin_victim: %0d of %0d ways pinned, %0d Writeback beats out, miss answered %0d cycles after issue, EvictClean of unpinned lines %0d, requests of pinned lines %0d",
+      pins, WAYS, wb_beats, r.last_cycle - t0, evc_free, req_pinned);
+  check_eq(wb_beats, 0, "clean_pin_victim: Writeback beats before any data credit");
+  check_eq(evc_free, 1, "clean_pin_victim: EvictClean of unpinned lines for the miss");
+  check_eq(req_pinned, 0, "clean_pin_victim: requests of pinned lines while pinned");
+
+  // The pins leave once the data link has credits, and the lines stay
+  for (int k = 0; k < 2 * pins; k++) home_give_credit(0, 2);
+  wait_quiet();
+  wb_beats = 0;
+  foreach (pinned[k]) wb_beats += count_msgs(0, CH_CDAT, `JL2_MDAT_WB, pinned[k], 0);
+  check_eq(wb_beats, 2 * pins, "clean_pin_victim: Writeback beats after the data credits");
+  foreach (pinned[k]) begin
+    longint since;
+    since = cycle;
+    load(0, addr_of(pinned[k], 0), 1, ld, st);
+    expect_ok(st, "clean_pin_victim load of a formerly pinned line");
+    check_line(ld, mem_read(pinned[k]), "clean_pin_victim load of a formerly pinned line");
+    check_eq(count_msgs(0, CH_REQ, -1, pinned[k], since), 0, $sformatf(
+             "clean_pin_victim: requests of pinned line %0d when loaded after its CLEAN", k));
+  end
+  check(jl2_ref_pkg::jl2_ref_finish(cycle) == 0, "clean_pin_victim: reference model errors");
+endtask
+`JL2_TEST(clean_pin_victim)
