@@ -1003,6 +1003,15 @@ Test                        Shows                                    Build (seed
 clean_pin_set               CLEAN of every way of a set with data    one (1 2)
                             credits held back, then a miss to the
                             set completes
+clean_pin_victim            With the data link out of credits,       one (1 2),
+                            CLEANs pin as many ways of a set as      tiny (1 2),
+                            leave a way, a victim slot and an MSHR   small (1)
+                            free (7 of 8 on one, 1 on tiny and
+                            small). A miss to the set completes
+                            before any credit with one EvictClean of
+                            an unpinned line, no pinned line sees a
+                            request, and each pinned line hits when
+                            loaded after its Writeback data
 review_wb_refill            A merged beat in the write buffer never  two (1 2 3 5),
                             lands on a way evicted and refilled      four (4)
 review_inv_notice           A line-loss notice precedes the FENCE    two (1 2 3 5),
@@ -2872,6 +2881,22 @@ ones included (review row R11). It was run on its own with the steps of
 ``dv/mutants/run.sh`` and is killed by review_victim_snp_shared, which finds
 the E victim in O after the snoop.
 
+Row 161 writes the way of the op at P3 into the way of every CLEAN pin
+other than the one being set, in every cycle, so the pinned ways that
+``jl2_req_book`` reports for a set are no longer those of its pins and a
+miss may choose a pinned way as its victim. clean_pin_set does not show
+it, because its CLEANs hold every victim slot and its miss waits for a
+slot whichever ways are pinned. clean_pin_victim leaves a victim slot and
+an MSHR free. With the row applied to a copy of the RTL, the miss evicts a
+pinned line: on one (seeds 1 and 2) and tiny (seeds 1 and 2) the test
+prints no EvictClean of the unpinned line and finds a request for a pinned
+line when it is loaded after its CLEAN, and on small (seed 1) the miss is
+not answered within 400 cycles and ``jl2_top_chk`` stops the run at its
+20,000-cycle progress bound. The unchanged RTL passes all five runs, with
+7 of 8 ways pinned on one and 1 on tiny and small, and one EvictClean of
+the unpinned line. ``dv/mutants/run.sh 161`` reports the row killed by
+``one/clean_pin_victim``, first failure a check of the test.
+
 review_upgrade_owner_evict (review row M3) has no row. A copy whose home
 grants E to an Upgrade from O, the behaviour before the finding, fails it
 on its check of the granted state. The cache still installs M for an
@@ -2905,7 +2930,8 @@ commit 7c79bd8, ``MUTANT_JOBS=2 dv/mutants/run.sh 141 156 157 158 159 160
 beside the changed lines again, and every one ended as recorded (8 killed,
 3 survived). ``make mutants`` then ran the whole table from the select
 copy on the same RTL (commit 858e2a4, section 10.3), and every row ended as
-recorded. The results of all 81 rows are listed below.
+recorded. The results of those 81 rows are listed below. Row 161 was
+added afterwards and run on its own (above).
 
 ========== ===== ===================================================================
 Result     Rows  Row numbers

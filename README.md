@@ -205,7 +205,7 @@ Other runs, each with its target:
 | `make eqy` | tree of 26c902f, not run on this release's RTL: the planted control is found different, and row 26 differs in four of five builds (`dv/formal/eqy/run.sh 26`). `dv/formal/eqy/rows.list` holds no row. The target uses eqy's sby strategy, because the sat strategy passes every partition that holds a register (`doc/verification.rst` section 11.5) |
 | `make gls` | reset and read tests passed on the layout netlist of the RTL of 5ba99eb (`make synth-layout` then `make gls`, 122,744 cells). The read test compares 32 beats of 8 lines, 8 requests and 8 CompAcks, with no wrong beat. The reset test finds no control output high or unknown in any reset cycle and no unknown control output in 2,265 cycles, and reads 18 registers right |
 | `make miter-plru` | mutant row 26 proved unobservable on `jl2_plru` alone by abc pdr at 4 sets of 4 ways, 8 of 8 and 16 of 4, under an assumption argued in `doc/verification.rst` and not proved. The 128-set layout size was undecided at the abc pdr time-out after 8,402 s (`MITER_TIMEOUT=8400 dv/formal/miter/plru.sh 128:4`), its control failing as expected |
-| `make mutants` | 81 deliberate test bugs. `.ci/run` on a clean clone of 5ba99eb under `taskset -c 0,1` ran the whole table in 864 s with every row as recorded: 69 killed, 3 survived (26, 47 and 156, listed below), 1 equivalent (153, proved by `make miter`) and 8 lost and not run (3, 11, 14, 23, 24, 39, 40, 97). No line does the job of lost rows 11 and 23, row 153 carries the fault of row 24, and rows 156 to 160 put the faults of lost rows 3, 14, 39, 40 and 97 on the lines that do their jobs. Row 141 is killed by the directed test `tiny/park_reissue_order`. On a clean clone of 858e2a4, which has this release's RTL, `make mutants` under `taskset -c 0,1` took 1,009 s of wall time and 1,702 s of processor time from an empty compiler cache. The earlier runs are listed in `doc/verification.rst` section 11.5 |
+| `make mutants` | 82 deliberate test bugs. `.ci/run` on a clean clone of 5ba99eb under `taskset -c 0,1` ran the 81 rows of that time in 864 s with every row as recorded: 69 killed, 3 survived (26, 47 and 156, listed below), 1 equivalent (153, proved by `make miter`) and 8 lost and not run (3, 11, 14, 23, 24, 39, 40, 97). No line does the job of lost rows 11 and 23, row 153 carries the fault of row 24, and rows 156 to 160 put the faults of lost rows 3, 14, 39, 40 and 97 on the lines that do their jobs. Row 141 is killed by the directed test `tiny/park_reissue_order`. Row 161, added afterwards, was run on its own on this release's RTL by `dv/mutants/run.sh 161` and is killed by `one/clean_pin_victim`. On a clean clone of 858e2a4, which has this release's RTL, `make mutants` under `taskset -c 0,1` took 1,009 s of wall time and 1,702 s of processor time from an empty compiler cache. The earlier runs are listed in `doc/verification.rst` section 11.5 |
 
 ## Known issues
 
