@@ -194,7 +194,7 @@ Other runs, each with its target:
 
 | Run | Result |
 |---|---|
-| `make test` | 344 runs on the tree of 5ba99eb, run by `.ci/run` on a clean clone under `taskset -c 0,1`: 343 passed, 1 failed (`tiny/rand_2c +IQ_LOAD`, listed). The L2's ten builds gave 253 passed and the listed failure, among them the 15 system runs of `hnsys`, the home's testbench 84 passed and its unit tests 6 passed, in 1,777 s |
+| `make test` | 344 runs on the tree of 5ba99eb, run by `.ci/run` on a clean clone under `taskset -c 0,1`: 343 passed, 1 failed (`tiny/rand_2c +IQ_LOAD`, listed). The L2's ten builds gave 253 passed and the listed failure, among them the 15 system runs of `hnsys`, the home's testbench 84 passed and its unit tests 6 passed, in 1,777 s. On the tree of 05fe3a5, which has this release's RTL and adds `clean_pin_victim`, the same run gave 351 runs, 351 passed (L2 259, home testbench 86, home unit tests 6), in 1,370 s |
 | `make model` (`HN_MODEL_THREADS=2`) | the five home node runs and four rumur runs pass with no error and no deadlock, each on two threads and within five minutes: `protocol_line` (3 caches, 1 line, 3 open at once, 72,964 states, 6 s), `protocol_pair` (2 caches, 2 lines, 2 open, 324,993 states, 33 s), `protocol_three` (3 caches, 2 lines, 1 open, 2 queue entries, 1,127,695 states, 202 s) and `pipeline` (1 replay slot, 187,520 states, 75 s). Every protocol run has split acknowledgements, store at grant and the fence model on. `protocol_three` leaves out two or more transactions open at once, and `pipeline` a second core request in the replay queue. The home node figures are in `doc/hn/models.rst` |
 | `make formal` (each job run alone with `make formal-<job>`, at most three at once) | RTL of ee65a8f, not run on this release's RTL. "No message for a queued line" proved by k-induction at depth 6 (`queued_step`, 132 s, base case in `all_bmc`). Single ownership, dirty data once and the MSHR retire bound are not proved, only bounded at depth 27 from reset (`open_bmc`, abc bmc3, time-out at 3,600 s). The harness invariants and home rules are bounded at depth 25 from reset (`all_bmc`, every assertion and invariant, abc bmc3, time-out at 3,600 s), and the home rules alone at depth 18 (`home_bmc`, time-out at 540 s). Seven of the nine covers are reached, and the M grant to cache 1 and the memory write are not reached in 31 steps (`reach`, time-out at 3,600 s). `make formal-sim` passes ten seeds. The induction and pdr jobs of the four properties, `open_pdr`, `base_bmc` and the step jobs of the three open properties were not run |
 | bound SVA | each of the four properties runs as a bound assertion in `make test`, and each was seen failing on a broken copy of the RTL of 63a90af, listed in `doc/verification.rst` section 6. The broken copies were not made again on this release's RTL |
@@ -205,7 +205,7 @@ Other runs, each with its target:
 | `make eqy` | tree of 26c902f, not run on this release's RTL: the planted control is found different, and row 26 differs in four of five builds (`dv/formal/eqy/run.sh 26`). `dv/formal/eqy/rows.list` holds no row. The target uses eqy's sby strategy, because the sat strategy passes every partition that holds a register (`doc/verification.rst` section 11.5) |
 | `make gls` | reset and read tests passed on the layout netlist of the RTL of 5ba99eb (`make synth-layout` then `make gls`, 122,744 cells). The read test compares 32 beats of 8 lines, 8 requests and 8 CompAcks, with no wrong beat. The reset test finds no control output high or unknown in any reset cycle and no unknown control output in 2,265 cycles, and reads 18 registers right |
 | `make miter-plru` | mutant row 26 proved unobservable on `jl2_plru` alone by abc pdr at 4 sets of 4 ways, 8 of 8 and 16 of 4, under an assumption argued in `doc/verification.rst` and not proved. The 128-set layout size was undecided at the abc pdr time-out after 8,402 s (`MITER_TIMEOUT=8400 dv/formal/miter/plru.sh 128:4`), its control failing as expected |
-| `make mutants` | 82 deliberate test bugs. `.ci/run` on a clean clone of 5ba99eb under `taskset -c 0,1` ran the 81 rows of that time in 864 s with every row as recorded: 69 killed, 3 survived (26, 47 and 156, listed below), 1 equivalent (153, proved by `make miter`) and 8 lost and not run (3, 11, 14, 23, 24, 39, 40, 97). No line does the job of lost rows 11 and 23, row 153 carries the fault of row 24, and rows 156 to 160 put the faults of lost rows 3, 14, 39, 40 and 97 on the lines that do their jobs. Row 141 is killed by the directed test `tiny/park_reissue_order`. Row 161, added afterwards, was run on its own on this release's RTL by `dv/mutants/run.sh 161` and is killed by `one/clean_pin_victim`. On a clean clone of 858e2a4, which has this release's RTL, `make mutants` under `taskset -c 0,1` took 1,009 s of wall time and 1,702 s of processor time from an empty compiler cache. The earlier runs are listed in `doc/verification.rst` section 11.5 |
+| `make mutants` | 82 deliberate test bugs. `.ci/run` on a clean clone of 5ba99eb under `taskset -c 0,1` ran the 81 rows of that time in 864 s with every row as recorded: 69 killed, 3 survived (26, 47 and 156, listed below), 1 equivalent (153, proved by `make miter`) and 8 lost and not run (3, 11, 14, 23, 24, 39, 40, 97). No line does the job of lost rows 11 and 23, row 153 carries the fault of row 24, and rows 156 to 160 put the faults of lost rows 3, 14, 39, 40 and 97 on the lines that do their jobs. Row 141 is killed by the directed test `tiny/park_reissue_order`. Row 161, added afterwards, is killed by `one/clean_pin_victim`, run on its own by `dv/mutants/run.sh 161` and in `.ci/run` on a clean clone of 05fe3a5 (667 s for the whole table, 70 killed and every other row as recorded). On a clean clone of 858e2a4, which has this release's RTL, `make mutants` under `taskset -c 0,1` took 1,009 s of wall time and 1,702 s of processor time from an empty compiler cache. The earlier runs are listed in `doc/verification.rst` section 11.5 |
 
 ## Known issues
 
@@ -297,9 +297,12 @@ Other runs, each with its target:
 - `fence_snoop` kills mutant 31 through the order of the line-loss notice
   and a load that finds its line still queued. With the mutant no load
   returned stale data, because the apply still won the pipeline slot.
-- `tiny/rand_2c +IQ_LOAD` peaks at 2 queue entries (a listed known
-  failure), because the tiny build holds only four lines. The `+IQ_LOAD`
-  mode makes no partial stores.
+- `tiny/rand_2c +IQ_LOAD` reaches its target of 3 queued lines only on
+  some random paths, because the tiny build holds only four lines (listed
+  in `dv/tests/known_failures.txt`). With the same RTL, seed 1 peaked at 2
+  entries and failed on the test program of commit 0258735, and peaks at 3 and
+  passes since `clean_pin_victim` was added, because a new test moves the
+  random path of the others. The `+IQ_LOAD` mode makes no partial stores.
 - `review_upgrade_owner_evict` (review row M3) has failed only with a
   testbench home that grants E to an O requester, never on lost dirty
   data, because the cache keeps M for an Upgrade from O on every path
@@ -366,8 +369,9 @@ Other runs, each with its target:
   machine short of memory, it passed in 4,896 s (lint 28 s, test 3,233 s
   with 345 passed and the listed failure, elab 31 s, mutants 1,604 s with
   every row as recorded). The same run on 5ba99eb with a lighter load took
-  2,674 s. Compiling is most of the time (`doc/verification.rst` section
-  10.3).
+  2,674 s, and on 05fe3a5, with the other processors almost idle, 2,067 s
+  (lint 13 s, test 1,370 s, elab 14 s, mutants 667 s). Compiling is most
+  of the time (`doc/verification.rst` section 10.3).
 
 ## Home node
 
