@@ -1328,6 +1328,14 @@ endtask
 // misses in the set. It may take only an unpinned way, so it must complete
 // before any data credit is given, with an EvictClean of an unpinned line,
 // and no pinned line may see a request until its Writeback data has left.
+// Messages of a channel for any of a list of lines since a cycle
+function automatic int count_msgs_of(int c, chan_t ch, int op, line_t lines[$], longint since);
+  int n;
+  n = 0;
+  foreach (lines[k]) n += count_msgs(c, ch, op, lines[k], since);
+  return n;
+endfunction
+
 task automatic t_clean_pin_victim();
   int pins;
   int tc[$];
@@ -1387,12 +1395,9 @@ task automatic t_clean_pin_victim();
   wait_ticket(td, r);
   expect_ok(r.status, "clean_pin_victim LOAD miss");
   check_line(r.data, mem_read(d), "clean_pin_victim LOAD miss");
-  evc_free = 0;
-  foreach (unpinned[k]) evc_free += count_msgs(0, CH_REQ, `JL2_REQ_EVC, unpinned[k], t0);
-  req_pinned = 0;
-  foreach (pinned[k]) req_pinned += count_msgs(0, CH_REQ, -1, pinned[k], t0);
-  wb_beats = 0;
-  foreach (pinned[k]) wb_beats += count_msgs(0, CH_CDAT, `JL2_MDAT_WB, pinned[k], 0);
+  evc_free   = count_msgs_of(0, CH_REQ, `JL2_REQ_EVC, unpinned, t0);
+  req_pinned = count_msgs_of(0, CH_REQ, -1, pinned, t0);
+  wb_beats   = count_msgs_of(0, CH_CDAT, `JL2_MDAT_WB, pinned, 0);
   $display(
       "clean_pin_victim: %0d of %0d ways pinned, %0d Writeback beats out, miss answered %0d cycles after issue, EvictClean of unpinned lines %0d, requests of pinned lines %0d",
       pins, WAYS, wb_beats, r.last_cycle - t0, evc_free, req_pinned);
@@ -1403,16 +1408,14 @@ task automatic t_clean_pin_victim();
   // The pins leave once the data link has credits, and the lines stay
   for (int k = 0; k < 2 * pins; k++) home_give_credit(0, 2);
   wait_quiet();
-  wb_beats = 0;
-  foreach (pinned[k]) wb_beats += count_msgs(0, CH_CDAT, `JL2_MDAT_WB, pinned[k], 0);
+  wb_beats = count_msgs_of(0, CH_CDAT, `JL2_MDAT_WB, pinned, 0);
   check_eq(wb_beats, 2 * pins, "clean_pin_victim: Writeback beats after the data credits");
   foreach (pinned[k]) begin
     longint since;
     since = cycle;
-    load(0, addr_of(pinned[k], 0), 1, ld, st);
-    expect_ok(st, "clean_pin_victim load of a formerly pinned line");
-    check_line(ld, mem_read(pinned[k]), "clean_pin_victim load of a formerly pinned line");
-    check_eq(count_msgs(0, CH_REQ, -1, pinned[k], since), 0, $sformatf(
+    load_check(0, pinned[k], mem_read(pinned[k]),
+               "clean_pin_victim load of a formerly pinned line");
+    check_eq(count_reqs(0, pinned[k], since), 0, $sformatf(
              "clean_pin_victim: requests of pinned line %0d when loaded after its CLEAN", k));
   end
   check(jl2_ref_pkg::jl2_ref_finish(cycle) == 0, "clean_pin_victim: reference model errors");
